@@ -1,0 +1,736 @@
+Dipolog-ISP interface specification
+====================================
+
+Dipolog-ISP takes a 2×2 micropolarizer mosaic at four pixels a clock and
+writes Stokes, polarization and color-map planes to memory. This document
+states everything that can be seen at its ports and registers. You can
+build a reference model and a testbench from it alone.
+
+The block has one clock (``aclk``) and one synchronous, active-low reset
+(``aresetn``). Pixels pass through the units in a fixed order::
+
+   s_axis_video -> dpl_fe -> dpl_dms -> dpl_cal -> dpl_pol -+-> dpl_map -> dpl_dma -> m_axi
+                                                            +-> dpl_sts
+   s_axil <-> dpl_reg (registers, tables, statistics read-out, irq)
+
+``dpl_fe`` checks the frame geometry, crops the region of interest and
+conditions the pixels. ``dpl_dms`` demosaics, ``dpl_cal`` forms s0, s1 and s2,
+``dpl_pol`` computes the degree and angle of linear polarization,
+``dpl_map`` builds the color map and packs the planes, ``dpl_sts``
+gathers tile statistics and ``dpl_dma`` writes the planes to memory.
+
+Ports
+-----
+
+The top level is ``dpl_top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``aclk``
+     - in
+     - 1
+     - clock for every unit and interface
+   * - ``aresetn``
+     - in
+     - 1
+     - synchronous reset, active low, for the whole block and its three interfaces
+   * - ``s_axis_video_tvalid``, ``_tready``
+     - in, out
+     - 1
+     - AXI4-Stream handshake
+   * - ``s_axis_video_tdata``
+     - in
+     - 64
+     - four pixels, pixel ``i`` of the beat in bits ``16i+15:16i``, LSB-aligned
+   * - ``s_axis_video_tuser``
+     - in
+     - 1
+     - start of frame, on the first beat of a frame
+   * - ``s_axis_video_tlast``
+     - in
+     - 1
+     - end of line, on the last beat of a line
+   * - ``m_axi_aw*``
+     - out/in
+     - 
+     - ``awvalid``, ``awready``, ``awaddr[39:0]``, ``awlen[7:0]``, ``awsize[2:0]`` (always 5),
+       ``awburst[1:0]`` (always INCR), ``awcache[3:0]`` (always 0011), ``awprot[2:0]`` (always 000)
+   * - ``m_axi_w*``
+     - out/in
+     - 
+     - ``wvalid``, ``wready``, ``wdata[255:0]``, ``wstrb[31:0]``, ``wlast``
+   * - ``m_axi_b*``
+     - in/out
+     - 
+     - ``bvalid``, ``bready``, ``bresp[1:0]``
+   * - ``s_axil_*``
+     - 
+     - 
+     - AXI4-Lite slave with 18-bit byte addresses and 32-bit data: ``aw``, ``w``, ``b``, ``ar``
+       and ``r`` channels with ``awprot``, ``wstrb``, ``bresp``, ``arprot``, ``rresp``
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, high while any enabled bit of ``IRQ_STATUS`` is set
+
+The memory port has no ID signals. All bursts use one ID, so responses
+come back in the order of the bursts.
+
+Reset and enable
+----------------
+
+``aresetn`` resets every register, counter, queue and pointer of the block.
+While it is low, ``s_axis_video_tready``, ``s_axil_awready``,
+``s_axil_wready`` and ``s_axil_arready`` are low, ``s_axil_bvalid``,
+``s_axil_rvalid``, ``m_axi_awvalid`` and ``m_axi_wvalid`` are low, and ``irq`` is
+low. In the first cycle after ``aresetn`` rises, every port can take a
+transfer, and a register access in that cycle sees the reset values.
+
+``aresetn`` is the reset of all three interfaces, as AXI requires, so the
+interconnect port behind ``m_axi`` must be reset together with the block.
+To stop the block cleanly before a reset, clear ``CTRL.ENABLE`` and wait
+for ``STATUS.IDLE``.
+
+After reset the block is disabled and every plane is off. While
+``CTRL.ENABLE`` is 0 the front end accepts every input beat and drops it,
+so the source never stalls, and no geometry error is recorded. When
+``CTRL.ENABLE`` is set, the front end waits for the next start of frame and
+drops the beats before it without recording an error.
+
+If ``CTRL.ENABLE`` is cleared in the middle of a frame, the front end
+completes that frame at once with pad pixels (all its remaining pixels and
+lines) and drops the rest of its input. The frame then goes through the
+pipeline and to memory as usual, and ``STATUS.IDLE`` sets without any
+further input.
+
+``STATUS.IDLE`` is 1 when no frame is open anywhere in the pipeline and
+every burst has been answered. It is 1 after reset.
+
+Frame geometry
+--------------
+
+``GEOM_SIZE`` gives the frame size W×H. W is 64 to 5,376 in steps of 4 and H
+is 8 to 8,192. Every line is W/4 beats. The geometry checker makes the input
+exactly W×H while the block is enabled:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Input
+     - Action
+   * - 1
+     - ``SHORT_LINE``
+     - ``tlast`` on a beat before the line's W/4-th beat
+     - the rest of the line is padded
+   * - 2
+     - ``LONG_LINE``
+     - no ``tlast`` on the W/4-th beat, and the next ``tlast`` comes before any start of frame
+     - the line ends at W pixels; the beats up to and including the next ``tlast`` are dropped
+   * - 3
+     - ``MISSING_EOL``
+     - no ``tlast`` on the W/4-th beat, and a start of frame comes before any ``tlast``
+     - the line ends at W pixels; the beats up to the start of frame are dropped
+   * - 4
+     - ``EARLY_SOF``
+     - a start of frame before the frame's H lines are complete (also in the middle of a line)
+     - the open line and the missing lines are padded, then the new frame starts with that beat
+   * - 5
+     - ``EXTRA_LINES``
+     - a beat without ``tuser`` after the frame's H-th line
+     - dropped, up to the next start of frame
+   * - 6
+     - ``NO_SOF``
+     - H lines (counted by ``tlast``) dropped while waiting for a start of frame
+     - dropped, up to the next start of frame
+
+Codes 1 to 5 are recorded once per occurrence. Code 5 is recorded on the
+first dropped beat after a frame, and code 6 once per wait. A line that
+needs both the W/4-th beat rule and a start of frame records codes 3 and 4.
+Each recorded code sets its bit in ``ERR`` and the ``GEOM_ERR`` interrupt bit.
+The first code recorded since ``ERR`` was last all zero is kept in
+``ERR_FIRST`` with the frame number of the frame open at that time (or of
+the last frame started, between frames). Codes recorded in one cycle are
+taken in increasing order.
+
+Padded pixels are zero and carry the pad flag. A ``tuser`` beat that starts a
+frame also starts its first line. Lines whose ``tlast`` comes on the W/4-th
+beat need no action, and the source can keep any horizontal and vertical
+blanking.
+
+Region of interest
+------------------
+
+``GEOM_ROI`` gives the origin (x0, y0), which can be any pixel of the frame.
+Output pixel (x, y) comes from sensor pixel (x + x0, y + y0). The crop drops
+the first x0 pixels of each line and the first y0 lines, and appends x0 pad
+pixels to each line and y0 pad lines to the frame, so every plane is W×H
+(see half resolution below). The real area is Wr = W − x0 columns by
+Hr = H − y0 rows, at the top left of the output.
+
+Pad pixels from the crop and from the geometry checker are treated alike.
+Every pad pixel leaves the pipeline invalid: s0, s1 and s2 are 0, DoLP is 0,
+AoLP carries the invalid code, RGB is 0 with the pad flag set, and it is
+left out of the statistics.
+
+The orientation layout in ``FORMAT.LAYOUT`` is given in sensor coordinates.
+Output pixel (x, y) has the orientation
+``layout[(y + y0) mod 2][(x + x0) mod 2]``, the effective layout.
+
+The static defect list and the calibration grid are in sensor coordinates.
+The statistics tiles are in output coordinates.
+
+Window borders
+--------------
+
+The demosaic and defect windows read up to two pixels away. A neighbor
+outside the real area is replaced by its mirror image about the edge pixel,
+so coordinate u (a column, with n = Wr, or a row, with n = Hr) maps to:
+
+* u for 0 ≤ u ≤ n − 1;
+* −u for u < 0, and 2(n − 1) − u for u > n − 1, when n ≥ 3;
+* u mod 2 (taken non-negative) when n = 2;
+* 0 when n = 1.
+
+The mirror keeps the mosaic phase, so a neighbor of orientation k is
+replaced by a real pixel of orientation k (except when n = 1). No real
+pixel's result uses a pad pixel from the crop. A pad pixel from the
+geometry checker inside the real area is used as a pixel of value zero.
+
+Pixel conditioning
+------------------
+
+``FORMAT.BITS`` selects 8, 10 or 12-bit input, with full-scale code
+F = 255, 1,023 or 4,095. Each real input pixel p (the low bits of its 16-bit
+lane; higher bits are ignored when p is taken as min(p, F) below) is
+conditioned as follows:
+
+1. If p ≥ F, the pixel is clamped to F and marked saturated. Bits above the
+   16-bit lane do not exist, so a RAW8 lane of 0x0100 is at full scale.
+2. The black level of the pixel's orientation (``BLACK_*``, in input codes)
+   is subtracted and the result clamped at zero.
+3. RAW8 values are shifted left by 4 and RAW10 values by 2, giving 12 bits.
+
+The saturation flag stays with the pixel through every later stage. Pad
+pixels are not conditioned and are never saturated.
+
+Defect correction
+-----------------
+
+Defect correction is not built yet. ``DPC`` and ``DPC_THRESH`` are held and
+read back, the defect window accepts writes, and pixels pass uncorrected.
+
+Demosaic
+--------
+
+Each mode produces four intensities I0, I45, I90 and I135 for every output
+pixel, as unsigned 12.2 fixed point (14 bits, code = 4 × value).
+``FORMAT.DMS`` selects the mode.
+
+**Bilinear** (``DMS`` = 0) applies the 3×3 kernel of the Stokes imaging
+pipeline paper (section "Demosaicing", equations 7 to 9) to each
+orientation's sampled plane. With v(u, w) the conditioned value of the
+mirrored neighbor and o(u, w) its orientation, the code for orientation k at
+(x, y) is
+
+``code_k = Σ c(dx, dy) · v(x+dx, y+dy)`` over dx, dy in {−1, 0, 1} with
+o(x+dx, y+dy) = k,
+
+with c = 4 at the center, 2 for the four edge neighbors and 1 for the four
+corners. The sum is exact, so the result is I_k scaled by four. The
+saturation flag of the pixel is the OR of the saturation flags of the nine
+window pixels.
+
+**Edge** (``DMS`` = 1) is not built yet. The block then uses bilinear.
+
+**Superpixel** (``DMS`` = 2) takes the four values of the pixel's 2×2 block
+without interpolation. The blocks are aligned to even output coordinates:
+pixel (x, y) belongs to the block whose top-left pixel is
+(x − x mod 2, y − y mod 2). Block pixels outside the real area are mirrored
+as above. ``code_k`` is four times the value of the block pixel of
+orientation k, and the saturation flag is the OR of the four.
+
+At full resolution (``FORMAT.HALF`` = 0) every pixel carries its block's
+values, and the output is W×H. At half resolution (``FORMAT.HALF`` = 1, in
+superpixel mode only; ignored otherwise) there is one output pixel per
+block: Wout = W/2 and Hout = ⌈H/2⌉. For odd H the last block row is
+completed by the mirror rule. A half-resolution pixel (x, y) stands for the
+block at output position (2x, 2y), which is sensor pixel (2x + x0, 2y + y0),
+and it is a pad pixel exactly when that top-left pixel is.
+
+In the rest of this document Wout × Hout is the output size: W × H, or
+W/2 × ⌈H/2⌉ at half resolution. A pixel that is not a pad pixel takes its
+pad flag from nothing else, so a real pixel next to a pad pixel is real.
+
+Stokes parameters
+-----------------
+
+s0, s1 and s2 are signed fixed point with two fraction bits (19-bit codes,
+code = 4 × value, range −65,536 to 65,535.75). With calibration bypassed
+(``CAL.BYPASS`` = 1) they are the ideal analysis of the Stokes imaging
+pipeline paper (section "DRM", equation 10):
+
+* s0 = I0 + I90
+* s1 = I0 − I90
+* s2 = I45 − I135
+
+computed exactly on the 12.2 codes. The calibration grid is not built yet,
+so the block always uses the ideal matrix, whatever ``CAL.BYPASS`` says.
+
+Polarization descriptors
+------------------------
+
+The degree and angle of linear polarization follow the paper's section
+"Descriptor computation" (equations 4 and 5):
+
+* DoLP = √(s1² + s2²) / s0
+* AoLP = θ/2 for θ ≥ 0 and θ/2 + 180° for θ < 0, where θ = atan2(s2, s1)
+  in (−180°, 180°]; so AoLP is in [0°, 180°), and atan2(0, 0) = 0.
+
+They are computed with CORDIC and a Newton-Raphson reciprocal and encoded as
+follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plane
+     - Encoding of a valid pixel
+   * - DoLP16
+     - min(65,535, round(DoLP × 65,536))
+   * - DoLP8
+     - min(255, round(DoLP × 256))
+   * - AoLP16
+     - round(AoLP / 180° × 65,536) mod 65,536, with 65,535 replaced by 65,534
+   * - AoLP8
+     - round(AoLP / 180° × 256) mod 256, with 255 replaced by 254
+
+The all-ones code of each AoLP format (0xFFFF and 0xFF) means invalid and
+is never a valid angle.
+
+A pixel is below the floor when its s0 code is at or below ``POL_FLOOR``
+(compared as signed codes, so every s0 ≤ 0 is below a floor of 0). It then
+has DoLP 0 and AoLP invalid, and its floor flag is set. Its Stokes planes
+carry their values. If DoLP exceeds 1, it is clamped to 1 (DoLP16 65,535,
+DoLP8 255) and the clamp flag is set. Near DoLP = 1 the clamp flag may
+differ from the exact value where |DoLP − 1| < 2⁻¹¹.
+
+Accuracy: wherever s0 is above the floor and √(s1² + s2²) is at least 16
+LSBs of the Stokes codes (4.0 in value), DoLP16 is within 2⁻¹¹ (32 codes) and
+AoLP16 within 0.05° (circular) of the double-precision value computed from
+the block's own Stokes codes. DoLP8 and AoLP8 are within one code
+(circular for AoLP8) of the double-precision value encoded as in the table.
+These bounds hold at 8, 10 and 12 bits.
+
+Output planes
+-------------
+
+The five plane slots ``PLANE0`` to ``PLANE4`` each take any format. Several
+slots can take one format.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``FMT``
+     - Plane
+     - Bytes a pixel
+     - Content of a valid pixel
+   * - 0
+     - off
+     - 
+     - nothing is written
+   * - 1
+     - S0
+     - 2
+     - unsigned, s0 code clamped to 0 … 65,535
+   * - 2
+     - S1
+     - 2
+     - signed, s1 code clamped to −32,768 … 32,767
+   * - 3
+     - S2
+     - 2
+     - signed, s2 code clamped to −32,768 … 32,767
+   * - 4
+     - DoLP8
+     - 1
+     - as above
+   * - 5
+     - DoLP16
+     - 2
+     - as above
+   * - 6
+     - AoLP8
+     - 1
+     - as above
+   * - 7
+     - AoLP16
+     - 2
+     - as above
+   * - 8
+     - RGB
+     - 4
+     - bits 23:0 the color (blue in 7:0, green in 15:8, red in 23:16),
+       bits 27:24 the flags (saturated, DoLP clamped, below floor, pad), bits 31:28 zero
+
+Codes 9 to 15 are reserved and act as off. Multi-byte pixels are little
+endian. The RGB plane is not built yet and acts as off.
+
+Line y of the frame written into ring slot k of a plane starts at byte
+address A = BASE + k × PITCH + y × STRIDE. Its Wout pixels are packed with
+pixel x at byte A + x × bytes. A line of L = Wout × bytes bytes takes
+⌈L/32⌉ 256-bit words at A, A + 32, and so on. Every word has all strobes
+set, except a line's last word, whose strobes cover the L − 32(⌈L/32⌉ − 1)
+bytes from its low end. BASE, STRIDE and PITCH are multiples of 32, and
+firmware must give STRIDE ≥ L and PITCH ≥ Hout × STRIDE to keep lines and
+frames apart.
+
+Frames are numbered from 1 after reset, modulo 65,536. Frame n is written
+into ring slot (n − 1) mod 3, so the slot advances by one for every frame,
+including frames with no plane enabled and aborted frames.
+
+Write bursts
+------------
+
+* Bursts are INCR with 32-byte beats, 1 to 16 beats long. A burst never
+  crosses a 4 KB address boundary and never holds words of two lines.
+* The write data of a burst follows the AW transfers in order. A burst's
+  first W beat is never sent before its AW transfer, and a burst's W beats
+  are sent without gaps once it has started only when ``wready`` allows.
+* At most 16 bursts are outstanding (AW transferred, response not yet
+  received).
+* In a frame that is not aborted, every byte of every line of every enabled
+  plane is written exactly once. The order of bursts across planes and
+  lines is free.
+* Bursts carry words that have waited at most ``BURST_AGE`` cycles before
+  the burst is ready, which bounds latency at any input pace.
+
+An ``OKAY`` or ``EXOKAY`` response is success. A ``SLVERR`` or ``DECERR``
+response aborts the frame the burst belongs to. The bursts of that frame
+whose AW has not been sent are dropped, the rest of its data is discarded,
+the bursts already started are completed, ``ERR.DMA_RESP``, the
+``DMA_ERR`` interrupt bit and ``DMA_ERR_FRAME`` record it, and the next frame
+starts normally. A frame is done when all its data has reached the DMA and
+every burst it issued has been answered. Then ``STATUS`` takes its number and
+slot, and ``FRAME_DONE`` is raised, also for an aborted frame and for a frame
+with no plane enabled.
+
+Configuration and frames
+------------------------
+
+Registers in the shadow set (marked S in the register table) are written
+by firmware at any time, and read back the written value. Writing 1 to
+``COMMIT`` marks the set pending (``STATUS.PENDING``). When the front end
+accepts the start-of-frame beat of a frame while a commit is pending, that
+frame takes the shadow set as it stood at the end of the previous cycle,
+``STATUS.PENDING`` clears and ``COMMIT_TAKEN`` is raised. Otherwise the
+frame keeps the previous frame's set. The set never changes inside a frame.
+
+The front end starts a frame's output only when the previous frame has left
+the pipeline and the DMA has a free frame entry (two frames can wait for
+write responses). Until then ``s_axis_video_tready`` is low, except while
+the first y0 lines of the new frame are being dropped by the crop.
+
+Tables
+------
+
+The calibration grid, the defect list and the tone table each have two
+banks. The active set selects the bank each one uses. A write through a
+table window always goes to the bank that the active set does not use in
+the cycle the write is applied, so a load never disturbs the frame in
+flight. To load a table, write the bank that is not in use, change the bank
+field, and commit. Table windows are write-only and read as 0.
+
+* Defect list: entry i at ``DEFECT_WIN + 4i``, X in bits 12:0 and Y in bits
+  25:13, in sensor coordinates.
+* Calibration grid: knot (kx, ky) has six words at ``CAL_WIN + 32(33 ky + kx) +
+  4w``. Word w holds coefficient 2w in bits 15:0 and 2w + 1 in bits 31:16.
+  Coefficient c = 4r + i is row r (s0, s1, s2) and column i (I0, I45, I90,
+  I135) of the knot's matrix, in signed Q2.14. Words 0 to 4 are staged, and
+  writing word 5 stores the whole knot.
+* Tone table: entry i at ``TONE_WIN + 4i``, in bits 7:0.
+
+Registers
+---------
+
+Addresses are byte offsets. Reserved bits read 0 and ignore writes.
+Reads of unmapped addresses return 0, writes to them are ignored, and every
+response is ``OKAY``. Byte strobes are honored on RW registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x44504C01
+     - identification
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0
+     - 0 ENABLE
+   * - 0x008
+     - ``COMMIT``
+     - WO
+     - 0
+     - 0 GO: write 1 to commit the shadow set
+   * - 0x00C
+     - ``STATUS``
+     - RO, bit 2 W1C
+     - 0x1
+     - 0 IDLE, 1 PENDING, 2 STS_OVERRUN, 5:4 SLOT and 31:16 FRAME of the last
+       done frame (0 before the first)
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - 0 FRAME_DONE, 1 GEOM_ERR, 2 DMA_ERR, 3 COMMIT_TAKEN
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - same bits
+   * - 0x018
+     - ``ERR``
+     - W1C
+     - 0
+     - bit n for geometry code n (1 to 6), 8 DMA_RESP
+   * - 0x01C
+     - ``ERR_FIRST``
+     - RO
+     - 0
+     - 3:0 first code (8 for DMA_RESP), 31:16 its frame number
+   * - 0x020
+     - ``DMA_ERR_FRAME``
+     - RO
+     - 0
+     - 15:0 number of the last frame aborted by an error response
+   * - 0x024
+     - ``FRAME_COUNT``
+     - RO
+     - 0
+     - frames accepted since reset
+   * - 0x028
+     - ``SAT_COUNT``
+     - RO
+     - 0
+     - saturated pixels in the last frame to leave the pipeline
+   * - 0x02C
+     - ``CLAMP_COUNT``
+     - RO
+     - 0
+     - DoLP-clamped pixels in that frame
+   * - 0x030
+     - ``STS_RELEASE``
+     - WO
+     - 0
+     - 0 write 1 to release the published statistics bank
+   * - 0x034
+     - ``STS_INFO``
+     - RO
+     - 0
+     - 15:0 frame number of the published bank, 16 PUBLISHED
+   * - 0x040
+     - ``GEOM_SIZE``
+     - S
+     - 0x00080040
+     - 12:0 WIDTH, 29:16 HEIGHT
+   * - 0x044
+     - ``GEOM_ROI``
+     - S
+     - 0
+     - 12:0 X0, 28:16 Y0
+   * - 0x048
+     - ``FORMAT``
+     - S
+     - 0x00000362
+     - 1:0 BITS (0: 8, 1: 10, 2: 12, 3: reserved, acts as 12), 11:4 LAYOUT,
+       13:12 DMS (0 bilinear, 1 edge, 2 superpixel, 3 reserved, acts as bilinear),
+       16 HALF
+   * - 0x04C
+     - ``BLACK_0_45``
+     - S
+     - 0
+     - 11:0 black level of 0°, 27:16 of 45°, in input codes
+   * - 0x050
+     - ``BLACK_90_135``
+     - S
+     - 0
+     - 11:0 black level of 90°, 27:16 of 135°
+   * - 0x054
+     - ``CAL``
+     - S
+     - 0x81000202
+     - 5:0 KNOTS_X, 13:8 KNOTS_Y, 24:16 SPACING, 28 BANK, 31 BYPASS
+   * - 0x058
+     - ``POL_FLOOR``
+     - S
+     - 0
+     - 17:0 floor, in s0 codes
+   * - 0x05C
+     - ``DMS_RATIO``
+     - S
+     - 0x18
+     - 7:0 edge fall-back ratio, unsigned 4.4
+   * - 0x060
+     - ``DPC``
+     - S
+     - 0
+     - 0 STATIC_EN, 1 DYNAMIC_EN, 4 BANK, 28:16 COUNT
+   * - 0x064
+     - ``DPC_THRESH``
+     - S
+     - 0x0FFF0FFF
+     - 11:0 HOT, 27:16 COLD, in 12-bit codes
+   * - 0x068
+     - ``MAP``
+     - S
+     - 0x00000710
+     - 7:0 GAIN (unsigned 4.4), 11:8 SHIFT, 16 TONE_BANK
+   * - 0x06C
+     - ``STS_THRESH``
+     - S
+     - 0
+     - 15:0 DoLP16 threshold
+   * - 0x070
+     - ``BURST_AGE``
+     - S
+     - 64
+     - 7:0 cycles a word may wait before its burst is ready (0 acts as 1)
+   * - 0x100 + 0x20p
+     - ``PLANEp_FMT``
+     - S
+     - 0
+     - 3:0 format
+   * - 0x104 + 0x20p
+     - ``PLANEp_ADDR_LO``
+     - S
+     - 0
+     - 31:5 base address bits 31:5 (bits 4:0 read 0)
+   * - 0x108 + 0x20p
+     - ``PLANEp_ADDR_HI``
+     - S
+     - 0
+     - 7:0 base address bits 39:32
+   * - 0x10C + 0x20p
+     - ``PLANEp_STRIDE``
+     - S
+     - 0
+     - 23:5 line stride in bytes (bits 4:0 read 0)
+   * - 0x110 + 0x20p
+     - ``PLANEp_PITCH``
+     - S
+     - 0
+     - 31:5 frame pitch in bytes (bits 4:0 read 0)
+   * - 0x01000
+     - ``TONE_WIN``
+     - WO
+     - 
+     - 256 entries
+   * - 0x04000
+     - ``DEFECT_WIN``
+     - WO
+     - 
+     - 4,096 entries
+   * - 0x10000
+     - ``CAL_WIN``
+     - WO
+     - 
+     - 33 × 33 knots of six words
+   * - 0x20000
+     - ``STS_WIN``
+     - RO
+     - 
+     - 256 tiles of 64 words (not built yet, reads 0)
+
+``LAYOUT`` holds the orientation codes (0: 0°, 1: 45°, 2: 90°, 3: 135°) of the
+sensor's 2×2 cell: bits 5:4 for (row 0, column 0), 7:6 for (0, 1), 9:8 for
+(1, 0) and 11:10 for (1, 1). The four codes must be a permutation. The reset
+value is 90°, 45° / 135°, 0°. Other values are reserved: the output
+geometry, writes and flags are kept, but the plane values are undefined.
+
+``FRAME_COUNT`` counts start-of-frame beats accepted while enabled.
+``SAT_COUNT`` and ``CLAMP_COUNT`` count the pixels of the last frame that
+left the pipeline whose saturation or clamp flag was set.
+
+``C`` and Verilog definitions of every address and field are in
+``sw/dpl_regs.h``.
+
+Interrupts
+----------
+
+``IRQ_STATUS`` bits set on their event and clear when firmware writes 1 to
+them. ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Event
+   * - FRAME_DONE
+     - a frame is done (see write bursts) and its statistics were published or discarded
+   * - GEOM_ERR
+     - a geometry error code is recorded
+   * - DMA_ERR
+     - an error response aborted a frame
+   * - COMMIT_TAKEN
+     - a frame took the committed shadow set
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests in one cycle
+     - Outcome
+   * - ``COMMIT`` write and the start-of-frame beat accepted
+     - the frame keeps the set it would have had without the write;
+       the commit stays pending for the next frame
+   * - shadow register write and the start-of-frame beat accepted
+     - the frame does not see the write
+   * - table write and the change of active set at a frame start
+     - the write goes to the bank that was not in use before the change
+   * - W1C write to ``IRQ_STATUS``, ``ERR`` or ``STATUS.STS_OVERRUN`` and the event that sets the bit
+     - the bit stays set
+   * - W1C write that clears the last ``ERR`` bit and a new error
+     - ``ERR_FIRST`` records the new error
+   * - read and write of one register
+     - the read returns the value before the write
+   * - AXI4-Lite read and write
+     - independent; the block takes one read and one write at a time, and
+       ``aw`` and ``w`` can come in either order
+   * - ``CTRL.ENABLE`` cleared and the start-of-frame beat accepted
+     - the frame is opened and at once completed with pad pixels
+
+Performance
+-----------
+
+With the planes s0, DoLP8 and AoLP8 and memory accepting on a random 60 %
+of cycles, the block accepts input on at least 99 % of the cycles in which
+``s_axis_video_tvalid`` is high, over one frame of 64 lines of 5,328 pixels,
+in every demosaic mode. The barrier between frames costs the flush time
+(three to four lines), so back-to-back frames need at least four lines of
+vertical blanking to reach that rate.
+
+Latency is measured with memory always ready, from the cycle an input beat
+is accepted to the W beat that carries the last of its results in any
+enabled plane. It is at most three line periods plus 256 cycles in bilinear
+and superpixel modes, and four line periods plus 256 cycles in edge mode,
+where a line period is the number of cycles between the starts of two input
+lines.
+
+At W = 64 a line makes three short bursts in 16 cycles, and 16 outstanding
+bursts cover a 200-cycle response latency only at about 42 % of the full
+input rate. No throughput target applies there.
