@@ -1,0 +1,36 @@
+// ASAP7 fakeregfile_128x64 macro model
+
+module fakeregfile_128x64 (
+    input  wire        rclk,
+    input  wire        wclk,
+    input  wire        ren_in,
+    input  wire [ 6:0] raddr_in,
+    output reg  [63:0] rdata_out,
+    input  wire        wen_in,
+    input  wire [ 6:0] waddr_in,
+    input  wire [63:0] wdata_in,
+    input  wire [63:0] wmask_in
+);
+
+  reg [63:0] mem[0:127];
+  integer bit_index;
+
+  // Write the masked bits
+  always @(posedge wclk) begin
+    if (wen_in) begin
+      for (bit_index = 0; bit_index < 64; bit_index = bit_index + 1) begin
+        if (wmask_in[bit_index]) begin
+          mem[waddr_in][bit_index] <= wdata_in[bit_index];
+        end
+      end
+    end
+  end
+
+  // Read one cycle later
+  always @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= mem[raddr_in];
+    end
+  end
+
+endmodule
