@@ -196,10 +196,11 @@ so coordinate u (a column, with n = Wr, or a row, with n = Hr) maps to:
 * u for 0 ≤ u ≤ n − 1;
 * −u for u < 0, and 2(n − 1) − u for u > n − 1, when n ≥ 3;
 * u mod 2 (taken non-negative) when n = 2;
-* 0 when n = 1.
+* 0 for even u when n = 1. An odd u then has no pixel, and the neighbor
+  counts as value zero with no flags.
 
 The mirror keeps the mosaic phase, so a neighbor of orientation k is
-replaced by a real pixel of orientation k (except when n = 1). No real
+replaced by a real pixel of orientation k, or by zero when n = 1. No real
 pixel's result uses a pad pixel from the crop. A pad pixel from the
 geometry checker inside the real area is used as a pixel of value zero.
 
@@ -294,7 +295,7 @@ The degree and angle of linear polarization follow the paper's section
   in (−180°, 180°]; so AoLP is in [0°, 180°), and atan2(0, 0) = 0.
 
 They are computed with CORDIC and a Newton-Raphson reciprocal and encoded as
-follows.
+follows, where round() rounds halves up.
 
 .. list-table::
    :header-rows: 1
@@ -314,7 +315,7 @@ The all-ones code of each AoLP format (0xFFFF and 0xFF) means invalid and
 is never a valid angle.
 
 A pixel is below the floor when its s0 code is at or below ``POL_FLOOR``
-(compared as signed codes, so every s0 ≤ 0 is below a floor of 0). It then
+(an unsigned code, compared with the signed s0 code, so every s0 ≤ 0 is below a floor of 0). It then
 has DoLP 0 and AoLP invalid, and its floor flag is set. Its Stokes planes
 carry their values. If DoLP exceeds 1, it is clamped to 1 (DoLP16 65,535,
 DoLP8 255) and the clamp flag is set. Near DoLP = 1 the clamp flag may
@@ -712,7 +713,7 @@ Requests that meet
      - independent; the block takes one read and one write at a time, and
        ``aw`` and ``w`` can come in either order
    * - ``CTRL.ENABLE`` cleared and the start-of-frame beat accepted
-     - the frame is opened and at once completed with pad pixels
+     - the frame is opened with that beat's pixels and at once completed with pad pixels
 
 Performance
 -----------

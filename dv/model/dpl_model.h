@@ -36,12 +36,12 @@ struct DplPixel {
   bool sat = false;
   bool clamp = false;
   bool floor = false;
-  std::array<int32_t, 4> intensity{};
+  std::array<int32_t, 4> intensity{};  // I0, I45, I90, I135 as 12.2 codes
   int32_t s0 = 0;
   int32_t s1 = 0;
   int32_t s2 = 0;
-  double dolp = 0.0;
-  double aolp_deg = 0.0;
+  double dolp = 0.0;      // before the clamp, so it can exceed 1
+  double aolp_deg = 0.0;  // [0, 180)
 };
 
 // Reference result of one frame
@@ -59,6 +59,9 @@ struct DplFrameOut {
 class DplModel {
  public:
   DplModel();
+  ~DplModel();
+  DplModel(const DplModel&) = delete;
+  DplModel& operator=(const DplModel&) = delete;
 
   // Reset state, as aresetn does
   void reset();
@@ -80,6 +83,15 @@ class DplModel {
   uint32_t err_first() const;
   void clear_err(uint32_t bits);
 
+  // DMA error response, which shares ERR and ERR_FIRST with the geometry codes
+  void note_dma_error(uint32_t frame_number);
+
+  // Occurrences of one error code recorded since reset
+  uint32_t err_events(uint32_t code) const;
+
+  // Start-of-frame beats taken while enabled (FRAME_COUNT)
+  uint32_t frames_opened() const;
+
   // Plane encoding of a reference pixel for a format (exact value)
   static uint32_t encode(uint32_t format, const DplPixel& pixel, const DplRegs& regs,
                          const DplTables& tables);
@@ -89,6 +101,15 @@ class DplModel {
                     const DplRegs& regs, const DplTables& tables, std::string* why);
 
   static uint32_t bytes_per_pixel(uint32_t format);
+
+  // DoLP, AoLP and the floor and clamp flags from the Stokes codes
+  static void describe(DplPixel& pixel, int32_t floor_code);
+
+  // True where the block's clamp flag may differ from the reference
+  static bool clamp_may_differ(const DplPixel& pixel);
+
+  // True when FORMAT.LAYOUT is a permutation; otherwise plane values are undefined
+  static bool layout_valid(const DplRegs& regs);
 
  private:
   struct State;
