@@ -1,0 +1,3 @@
+rtl/dpl_dms_lbuf.v
+rtl/dpl_dms_kernel.v
+rtl/dpl_dms.v
