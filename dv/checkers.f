@@ -1,0 +1,8 @@
+dv/checkers/dpl_cal_checker.sv
+dv/checkers/dpl_dma_checker.sv
+dv/checkers/dpl_dms_checker.sv
+dv/checkers/dpl_fifo_checker.sv
+dv/checkers/dpl_map_checker.sv
+dv/checkers/dpl_pol_checker.sv
+dv/checkers/dpl_reg_checker.sv
+dv/checkers/dpl_top_checker.sv

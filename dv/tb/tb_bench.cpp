@@ -1,0 +1,1218 @@
+// Top-level testbench
+
+#include "tb_bench.h"
+
+#include <algorithm>
+#include <cmath>
+#include <cstdarg>
+#include <cstdio>
+
+#include "Vdpl_tb.h"
+#include "dpl_regs.h"
+#include "verilated.h"
+
+namespace {
+
+const uint32_t kControlTimeout = 20000;
+const uint32_t kMaxReports = 12;
+const double kPi = 3.14159265358979323846;
+
+uint32_t pixel_bytes(uint32_t format) {
+  switch (format) {
+    case DPL_FMT_DOLP8:
+    case DPL_FMT_AOLP8: return 1;
+    case DPL_FMT_S0:
+    case DPL_FMT_S1:
+    case DPL_FMT_S2:
+    case DPL_FMT_DOLP16:
+    case DPL_FMT_AOLP16: return 2;
+    default: return 0;
+  }
+}
+
+// RGB is specified to act as off until the color map exists
+bool plane_enabled(uint32_t format) { return pixel_bytes(format) != 0; }
+
+uint32_t layout_field(const int mosaic[4]) {
+  uint32_t layout = 0;
+  for (int k = 0; k < 4; ++k) layout |= static_cast<uint32_t>(mosaic[k] / 45) << (2 * k);
+  return layout;
+}
+
+int64_t floor_div(int64_t numerator, int64_t denominator) {
+  int64_t quotient = numerator / denominator;
+  if ((numerator % denominator != 0) && ((numerator < 0) != (denominator < 0))) --quotient;
+  return quotient;
+}
+
+double circular_degrees(double first, double second) {
+  double difference = std::fmod(std::fabs(first - second), 180.0);
+  return std::min(difference, 180.0 - difference);
+}
+
+}  // namespace
+
+Bench::Bench(const Options& options, VerilatedContext* context)
+    : options_(options), context_(context), top_(new Vdpl_tb(context)), scene_(options),
+      video_(options, scene_), memory_(options.mem_accept, options.resp_min, options.resp_max, options.seed * 31 + 5),
+      random_(options.seed * 977 + 1), regs_(DplRegs::reset_values()) {
+  memory_.slot_of = [this](uint64_t address) { return slot_of(address); };
+  memory_.on_error_taken = [this]() { model_.note_dma_error(error_frame_); };
+  video_.set_hold(true);
+  measure_latency_ = options.mem_accept >= 1.0 && options.fault == Fault::none && !options.reset_mid &&
+                     !options.disable_mid && !options.err_resp;
+}
+
+Bench::~Bench() { top_->final(); }
+
+void Bench::fail(const char* format, ...) {
+  ++failures_;
+  if (failures_ > 40) return;
+  va_list args;
+  va_start(args, format);
+  std::printf("ERROR [cycle %llu] ", static_cast<unsigned long long>(cycle_));
+  std::vprintf(format, args);
+  std::printf("\n");
+  va_end(args);
+  std::fflush(stdout);
+}
+
+void Bench::note(const char* format, ...) {
+  va_list args;
+  va_start(args, format);
+  std::printf("[cycle %llu] ", static_cast<unsigned long long>(cycle_));
+  std::vprintf(format, args);
+  std::printf("\n");
+  va_end(args);
+  std::fflush(stdout);
+}
+
+// Clock
+
+void Bench::tick() {
+  Vdpl_tb& top = *top_;
+
+  // Drive inputs for this cycle
+  top.aresetn = reset_n_;
+  top.s_axis_video_tvalid = video_.tvalid();
+  top.s_axis_video_tdata = video_.beat().data;
+  top.s_axis_video_tuser = video_.beat().sof;
+  top.s_axis_video_tlast = video_.beat().eol;
+  if (reset_n_) {
+    memory_.drive(mem_out_, cycle_);
+  } else {
+    memory_.reset();
+    mem_out_ = MemOutputs();
+  }
+  top.m_axi_awready = mem_out_.awready;
+  top.m_axi_wready = mem_out_.wready;
+  top.m_axi_bvalid = mem_out_.bvalid;
+  top.m_axi_bresp = mem_out_.bresp;
+  top.s_axil_awvalid = control_.awvalid;
+  top.s_axil_awaddr = control_.awaddr;
+  top.s_axil_awprot = 0;
+  top.s_axil_wvalid = control_.wvalid;
+  top.s_axil_wdata = control_.wdata;
+  top.s_axil_wstrb = control_.wstrb;
+  top.s_axil_bready = control_.bready;
+  top.s_axil_arvalid = control_.arvalid;
+  top.s_axil_araddr = control_.araddr;
+  top.s_axil_arprot = 0;
+  top.s_axil_rready = control_.rready;
+  top.aclk = 0;
+  top.eval();
+
+  // Sample the handshakes of the coming edge
+  bool video_fire = top.s_axis_video_tvalid && top.s_axis_video_tready;
+  VideoBeat beat = video_.beat();
+  fire_ = ControlFire();
+  fire_.aw = control_.awvalid && top.s_axil_awready;
+  fire_.w = control_.wvalid && top.s_axil_wready;
+  fire_.b = control_.bready && top.s_axil_bvalid;
+  fire_.ar = control_.arvalid && top.s_axil_arready;
+  fire_.r = control_.rready && top.s_axil_rvalid;
+  fire_.bresp = top.s_axil_bresp;
+  fire_.rdata = top.s_axil_rdata;
+  fire_.rresp = top.s_axil_rresp;
+  fire_.video_ready = top.s_axis_video_tready;
+
+  if (!reset_n_) {
+    if (reset_cycles_++ > 0 && (top.s_axis_video_tready || top.s_axil_awready || top.s_axil_wready || top.s_axil_arready ||
+        top.m_axi_awvalid || top.m_axi_wvalid || top.s_axil_bvalid || top.s_axil_rvalid || top.irq))
+      fail("a port is active after the first edge in reset");
+  } else {
+    reset_cycles_ = 0;
+    MemInputs in;
+    in.awvalid = top.m_axi_awvalid;
+    in.awaddr = top.m_axi_awaddr;
+    in.awlen = top.m_axi_awlen;
+    in.awsize = top.m_axi_awsize;
+    in.awburst = top.m_axi_awburst;
+    in.awcache = top.m_axi_awcache;
+    in.awprot = top.m_axi_awprot;
+    in.wvalid = top.m_axi_wvalid;
+    for (int word = 0; word < 8; ++word)
+      for (int k = 0; k < 4; ++k) in.wdata[4 * word + k] = static_cast<uint8_t>(top.m_axi_wdata[word] >> (8 * k));
+    in.wstrb = top.m_axi_wstrb;
+    in.wlast = top.m_axi_wlast;
+    in.bready = top.m_axi_bready;
+    if (memory_.sample(in, mem_out_, cycle_)) last_progress_ = cycle_;
+  }
+
+  // Measure acceptance over the frames
+  if (counting_ && top.s_axis_video_tvalid) {
+    ++valid_cycles_;
+    if (video_fire) ++accepted_cycles_;
+  }
+
+  top.aclk = 1;
+  top.eval();
+  context_->timeInc(1);
+  ++cycle_;
+
+  if (video_fire) {
+    last_progress_ = cycle_;
+    on_video_beat(beat);
+  }
+  video_.step(video_fire);
+
+  if (context_->gotError() || context_->gotFinish()) throw BenchAbort{"an assertion failed"};
+  if (cycle_ - last_progress_ > options_.watchdog) {
+    char text[120];
+    std::snprintf(text, sizeof(text), "watchdog: nothing progressed for %llu cycles",
+                  static_cast<unsigned long long>(options_.watchdog));
+    throw BenchAbort{text};
+  }
+}
+
+void Bench::on_video_beat(const VideoBeat& beat) {
+  DplInBeat in;
+  for (int lane = 0; lane < 4; ++lane) in.pix[lane] = static_cast<uint16_t>(beat.data >> (16 * lane));
+  in.sof = beat.sof;
+  in.eol = beat.eol;
+  model_.push_beat(in);
+
+  if (!enabled_) return;
+  if (beat.sof) {
+    ++sof_count_;
+    latency_frame_ = sof_count_ & 0xFFFF;
+    latency_row_ = 0;
+    latency_beat_ = 0;
+    if (measure_latency_)
+      accept_cycles_[latency_frame_].assign(static_cast<size_t>(options_.height) * (options_.width / 4), 0);
+  }
+
+  // Note when each sensor beat was taken
+  auto found = accept_cycles_.find(latency_frame_);
+  if (measure_latency_ && found != accept_cycles_.end() && latency_row_ < options_.height &&
+      latency_beat_ < options_.width / 4)
+    found->second[latency_row_ * (options_.width / 4) + latency_beat_] = cycle_ - 1;
+  ++latency_beat_;
+  if (beat.eol) {
+    ++latency_row_;
+    latency_beat_ = 0;
+  }
+}
+
+// Control interface
+
+uint32_t Bench::read(uint32_t address) {
+  control_.arvalid = true;
+  control_.araddr = address;
+  uint32_t waited = 0;
+  for (;;) {
+    tick();
+    if (fire_.ar) break;
+    if (++waited > kControlTimeout) throw BenchAbort{"AXI4-Lite read address never taken"};
+  }
+  control_.arvalid = false;
+  for (waited = 0;;) {
+    control_.rready = random_.chance(0.7);
+    tick();
+    if (fire_.r) break;
+    if (++waited > kControlTimeout) throw BenchAbort{"AXI4-Lite read got no response"};
+  }
+  control_.rready = false;
+  if (fire_.rresp != 0) fail("read of 0x%05x answered with response %u", address, fire_.rresp);
+  return fire_.rdata;
+}
+
+void Bench::write(uint32_t address, uint32_t data, uint32_t strobes) {
+  // Offer address and data in a random order
+  uint64_t order = random_.range(0, 2);
+  control_.awaddr = address;
+  control_.wdata = data;
+  control_.wstrb = strobes;
+  control_.awvalid = order != 2;
+  control_.wvalid = order != 1;
+  bool address_taken = false;
+  bool data_taken = false;
+  uint32_t waited = 0;
+  while (!address_taken || !data_taken) {
+    tick();
+    if (fire_.aw) {
+      address_taken = true;
+      control_.awvalid = false;
+    }
+    if (fire_.w) {
+      data_taken = true;
+      control_.wvalid = false;
+    }
+    if (address_taken && !data_taken) control_.wvalid = true;
+    if (data_taken && !address_taken) control_.awvalid = true;
+    if (++waited > kControlTimeout) throw BenchAbort{"AXI4-Lite write never taken"};
+  }
+  for (waited = 0;;) {
+    control_.bready = random_.chance(0.7);
+    tick();
+    if (fire_.b) break;
+    if (++waited > kControlTimeout) throw BenchAbort{"AXI4-Lite write got no response"};
+  }
+  control_.bready = false;
+  if (fire_.bresp != 0) fail("write of 0x%05x answered with response %u", address, fire_.bresp);
+}
+
+void Bench::write_register(uint32_t address, uint32_t data) {
+  write(address, data);
+  if (address < 0x200) regs_.set(address, data);
+}
+
+// Firmware
+
+void Bench::reset_block(uint32_t cycles) {
+  reset_n_ = false;
+  control_ = ControlPins();
+  for (uint32_t k = 0; k < cycles; ++k) tick();
+
+  // Reset every model with the block
+  memory_.reset();
+  model_.reset();
+  pending_.clear();
+  accept_cycles_.clear();
+  regs_ = DplRegs::reset_values();
+  tables_ = DplTables();
+  enabled_ = false;
+  sof_count_ = 0;
+  last_done_ = 0;
+  commits_ = 0;
+  commits_taken_ = 0;
+  first_access();
+}
+
+void Bench::first_access() {
+  // Read STATUS and write IRQ_ENABLE in the first cycle out of reset
+  reset_n_ = true;
+  control_.arvalid = true;
+  control_.araddr = DPL_STATUS;
+  control_.awvalid = true;
+  control_.awaddr = DPL_IRQ_ENABLE;
+  control_.wvalid = true;
+  control_.wdata = DPL_IRQ_FRAME_DONE | DPL_IRQ_GEOM_ERR | DPL_IRQ_DMA_ERR | DPL_IRQ_COMMIT_TAKEN;
+  control_.wstrb = 0xF;
+  tick();
+  if (!fire_.ar || !fire_.aw || !fire_.w || !fire_.video_ready)
+    fail("a port is not ready in the first cycle after reset (ar %d aw %d w %d tready %d)", fire_.ar, fire_.aw,
+         fire_.w, fire_.video_ready);
+  control_.arvalid = fire_.ar ? false : control_.arvalid;
+  control_.awvalid = fire_.aw ? false : control_.awvalid;
+  control_.wvalid = fire_.w ? false : control_.wvalid;
+  bool read_done = false;
+  bool write_done = false;
+  uint32_t waited = 0;
+  while (!read_done || !write_done) {
+    control_.rready = !read_done && control_.arvalid == false;
+    control_.bready = !write_done && !control_.awvalid && !control_.wvalid;
+    tick();
+    if (fire_.ar) control_.arvalid = false;
+    if (fire_.aw) control_.awvalid = false;
+    if (fire_.w) control_.wvalid = false;
+    if (fire_.r) {
+      read_done = true;
+      if (fire_.rdata != DPL_STATUS_IDLE) fail("STATUS read in the first cycle after reset is 0x%08x", fire_.rdata);
+    }
+    if (fire_.b) write_done = true;
+    if (++waited > kControlTimeout) throw BenchAbort{"first access after reset got no response"};
+  }
+  control_ = ControlPins();
+  regs_.set(DPL_IRQ_ENABLE, DPL_IRQ_FRAME_DONE | DPL_IRQ_GEOM_ERR | DPL_IRQ_DMA_ERR | DPL_IRQ_COMMIT_TAKEN);
+}
+
+void Bench::configure_planes() {
+  const uint32_t max_bytes = 4;
+  uint32_t stride_min = (options_.width * max_bytes + 31) / 32 * 32;
+  uint64_t next_base = 0x1234000000ull;
+  for (uint32_t p = 0; p < DPL_PLANES; ++p) {
+    uint32_t format = p < options_.planes.size() ? options_.planes[p] : DPL_FMT_OFF;
+    uint32_t stride = stride_min + 32 * static_cast<uint32_t>(random_.range(0, 3));
+    uint32_t pitch = options_.height * stride + 32 * static_cast<uint32_t>(random_.range(0, 7));
+    uint64_t base = next_base + 32 * random_.range(0, 127);
+    next_base = ((base + 3ull * pitch + (1u << 20)) >> 20 << 20) + 0x40000;
+    write_register(DPL_PLANE_FMT(p), format);
+    write_register(DPL_PLANE_ADDR_LO(p), static_cast<uint32_t>(base) & DPL_PLANE_ALIGN_MASK);
+    write_register(DPL_PLANE_ADDR_HI(p), static_cast<uint32_t>(base >> 32) & DPL_PLANE_ADDR_HI_MASK);
+    write_register(DPL_PLANE_STRIDE(p), stride);
+    write_register(DPL_PLANE_PITCH(p), pitch);
+  }
+}
+
+void Bench::program() {
+  uint32_t id = read(DPL_ID);
+  if (id != DPL_ID_VALUE) fail("ID reads 0x%08x", id);
+
+  // Probe an unmapped address, a table window and the byte strobes
+  const uint32_t unmapped = 0x0F0;
+  write(unmapped, 0xFFFFFFFF);
+  uint32_t value = read(unmapped);
+  if (value != 0) fail("unmapped address 0x%03x reads 0x%08x", unmapped, value);
+  value = read(DPL_TONE_ENTRY(3));
+  if (value != 0) fail("tone table window reads 0x%08x", value);
+  write(DPL_IRQ_ENABLE, 0, 0x0);
+  value = read(DPL_IRQ_ENABLE);
+  if (value != regs_.get(DPL_IRQ_ENABLE)) fail("IRQ_ENABLE 0x%x changed by a write without strobes", value);
+
+  uint32_t bits_code = options_.bits == 8 ? DPL_FORMAT_BITS_8 : options_.bits == 10 ? DPL_FORMAT_BITS_10 : DPL_FORMAT_BITS_12;
+  uint32_t format = bits_code | layout_field(options_.mosaic) << DPL_FORMAT_LAYOUT_SHIFT |
+                    options_.dms << DPL_FORMAT_DMS_SHIFT | (options_.half ? DPL_FORMAT_HALF : 0);
+  write_register(DPL_GEOM_SIZE, options_.width | options_.height << DPL_GEOM_HEIGHT_SHIFT);
+  write_register(DPL_GEOM_ROI, options_.roi_x | options_.roi_y << DPL_GEOM_Y0_SHIFT);
+  write_register(DPL_FORMAT, format);
+  write_register(DPL_BLACK_0_45, options_.black[0] | options_.black[1] << DPL_BLACK_HI_SHIFT);
+  write_register(DPL_BLACK_90_135, options_.black[2] | options_.black[3] << DPL_BLACK_HI_SHIFT);
+  write_register(DPL_POL_FLOOR, options_.floor);
+  write_register(DPL_BURST_AGE, options_.burst_age);
+  if (options_.stats) write_register(DPL_STS_THRESH, 20000);
+
+  // Load the defect list into the idle bank and turn correction on
+  if (options_.defects > 0) {
+    const std::vector<uint32_t>& defects = scene_.defects();
+    uint32_t bank = (regs_.get(DPL_DPC) & DPL_DPC_BANK) ? 0 : 1;
+    if (tables_.defect[bank].size() < defects.size()) tables_.defect[bank].resize(defects.size());
+    for (size_t k = 0; k < defects.size(); ++k) {
+      uint32_t x = defects[k] % options_.width;
+      uint32_t y = defects[k] / options_.width;
+      uint32_t entry = x | y << DPL_DEFECT_Y_SHIFT;
+      write(DPL_DEFECT_ENTRY(k), entry);
+      tables_.defect[bank][k] = entry;
+    }
+    write_register(DPL_DPC, DPL_DPC_STATIC_EN | DPL_DPC_DYNAMIC_EN | (bank ? DPL_DPC_BANK : 0) |
+                                static_cast<uint32_t>(defects.size()) << DPL_DPC_COUNT_SHIFT);
+    uint32_t threshold = 256;
+    write_register(DPL_DPC_THRESH, threshold | threshold << DPL_DPC_COLD_SHIFT);
+  }
+  // Load a grid near the ideal matrix into the idle bank
+  if (options_.cal_knots_x > 0) {
+    static const int kIdeal[12] = {16384, 0, 16384, 0, 16384, 0, -16384, 0, 0, 16384, 0, -16384};
+    uint32_t bank = (regs_.get(DPL_CAL) & DPL_CAL_BANK) ? 0 : 1;
+    if (tables_.cal[bank].size() < 33u * 33u) tables_.cal[bank].resize(33u * 33u);
+    for (uint32_t ky = 0; ky < options_.cal_knots_y; ++ky)
+      for (uint32_t kx = 0; kx < options_.cal_knots_x; ++kx) {
+        std::array<int16_t, 12> knot{};
+        for (int c = 0; c < 12; ++c)
+          knot[c] = static_cast<int16_t>(kIdeal[c] + static_cast<int>(random_.range(0, 4000)) - 2000);
+        for (uint32_t w = 0; w < DPL_CAL_WORDS; ++w)
+          write(DPL_CAL_WORD(kx, ky, w), static_cast<uint16_t>(knot[2 * w]) |
+                                             static_cast<uint32_t>(static_cast<uint16_t>(knot[2 * w + 1])) << 16);
+        tables_.cal[bank][33 * ky + kx] = knot;
+      }
+    write_register(DPL_CAL, options_.cal_knots_x | options_.cal_knots_y << DPL_CAL_KNOTS_Y_SHIFT |
+                                options_.cal_spacing << DPL_CAL_SPACING_SHIFT | (bank ? DPL_CAL_BANK : 0));
+  }
+  configure_planes();
+
+  // Read back a shadow register
+  uint32_t size = read(DPL_GEOM_SIZE);
+  if (size != regs_.get(DPL_GEOM_SIZE)) fail("GEOM_SIZE reads 0x%08x after writing 0x%08x", size, regs_.get(DPL_GEOM_SIZE));
+}
+
+bool Bench::quiesce_video() {
+  // Let the beat on the bus finish, so that no beat meets the register write
+  bool held = video_.held();
+  video_.set_hold(true);
+  uint32_t waited = 0;
+  while (video_.presenting()) {
+    tick();
+    if (++waited > options_.watchdog) throw BenchAbort{"video beat never taken"};
+  }
+  return held;
+}
+
+void Bench::commit() {
+  bool held = quiesce_video();
+  write(DPL_COMMIT, DPL_COMMIT_GO);
+  model_.set_next_config(regs_, tables_);
+  ++commits_;
+  for (int k = 0; k < 4; ++k) tick();
+  video_.set_hold(held);
+}
+
+void Bench::set_enable(bool enable) {
+  quiesce_video();
+  write_register(DPL_CTRL, enable ? DPL_CTRL_ENABLE : 0);
+  model_.set_enable(enable);
+  enabled_ = enable;
+  counting_ = enable;
+  for (int k = 0; k < 4; ++k) tick();
+  video_.set_hold(false);
+}
+
+void Bench::change_config() {
+  // Toggle half resolution in superpixel mode, else rotate the plane formats
+  if (options_.dms == DPL_FORMAT_DMS_SUPER) {
+    write_register(DPL_FORMAT, regs_.get(DPL_FORMAT) ^ DPL_FORMAT_HALF);
+  } else {
+    static const uint32_t kNext[] = {0, DPL_FMT_S1, DPL_FMT_S2, DPL_FMT_DOLP16, DPL_FMT_AOLP16,
+                                     DPL_FMT_DOLP8, DPL_FMT_AOLP8, DPL_FMT_S0, 0};
+    for (uint32_t p = 0; p < DPL_PLANES; ++p) {
+      uint32_t format = regs_.get(DPL_PLANE_FMT(p)) & DPL_PLANE_FMT_MASK;
+      if (format != 0 && format < 8) write_register(DPL_PLANE_FMT(p), kNext[format]);
+    }
+  }
+  note("new configuration committed during the last line of frame %u", video_.frame_index());
+  commit();
+}
+
+void Bench::handle_irq() {
+  uint32_t status = read(DPL_IRQ_STATUS);
+  if (status == 0) return;
+  write(DPL_IRQ_STATUS, status);
+  if (status & DPL_IRQ_COMMIT_TAKEN) ++commits_taken_;
+  if (status & DPL_IRQ_FRAME_DONE) on_frame_done();
+}
+
+void Bench::on_frame_done() {
+  uint32_t status = read(DPL_STATUS);
+  uint32_t number = status >> DPL_STATUS_FRAME_SHIFT;
+  uint32_t slot = (status & DPL_STATUS_SLOT_MASK) >> DPL_STATUS_SLOT_SHIFT;
+  if (number == 0) {
+    fail("FRAME_DONE raised with STATUS.FRAME 0");
+    return;
+  }
+  if (slot != (number - 1) % 3) fail("STATUS.SLOT %u for frame %u", slot, number);
+
+  // Collect the model's finished frames and check those now done
+  DplFrameOut frame;
+  while (model_.pop_frame(frame)) pending_.push_back(frame);
+  bool found = false;
+  while (!pending_.empty() && pending_.front().number <= number) {
+    if (pending_.front().number == number) found = true;
+    check_frame(pending_.front());
+    pending_.pop_front();
+  }
+  if (!found && number != last_done_) fail("block reports frame %u done, which the model has not finished", number);
+  last_done_ = number;
+  if (options_.stats) read_stats();
+
+  // Geometry errors recorded so far must be ones the model expects
+  uint32_t frame_count = read(DPL_FRAME_COUNT);
+  if (frame_count < number) fail("FRAME_COUNT %u below the done frame %u", frame_count, number);
+  uint32_t errors = read(DPL_ERR);
+  uint32_t unexpected = errors & ~model_.err_bits();
+  if (unexpected) fail("ERR has 0x%03x, the model 0x%03x", errors, model_.err_bits());
+  uint32_t first = read(DPL_ERR_FIRST);
+  if (first != 0 && model_.err_first() != 0 && first != model_.err_first())
+    fail("ERR_FIRST 0x%08x at frame %u, the model 0x%08x", first, number, model_.err_first());
+  if (memory_.error_sent() && error_frame_ && number >= error_frame_ && !error_checked_) {
+    error_checked_ = true;
+    if (!(errors & DPL_ERR_DMA_RESP)) fail("ERR.DMA_RESP clear after the error response to frame %u", error_frame_);
+    uint32_t aborted = read(DPL_DMA_ERR_FRAME);
+    if ((aborted & 0xFFFF) != error_frame_) fail("DMA_ERR_FRAME is %u, expected %u", aborted, error_frame_);
+  }
+}
+
+void Bench::wait_idle(const char* why) {
+  note("waiting for STATUS.IDLE %s", why);
+  for (;;) {
+    for (int k = 0; k < 32; ++k) tick();
+    if (top_->irq) handle_irq();
+    uint32_t status = read(DPL_STATUS);
+    if (status & DPL_STATUS_IDLE) break;
+  }
+}
+
+// Frame checks
+
+PlaneBuffer Bench::plane_of(const DplRegs& regs, uint32_t slot) const {
+  PlaneBuffer plane;
+  plane.format = regs.get(DPL_PLANE_FMT(slot)) & DPL_PLANE_FMT_MASK;
+  plane.base = (regs.get(DPL_PLANE_ADDR_LO(slot)) & DPL_PLANE_ALIGN_MASK) |
+               static_cast<uint64_t>(regs.get(DPL_PLANE_ADDR_HI(slot)) & DPL_PLANE_ADDR_HI_MASK) << 32;
+  plane.stride = regs.get(DPL_PLANE_STRIDE(slot)) & DPL_PLANE_STRIDE_MASK;
+  plane.pitch = regs.get(DPL_PLANE_PITCH(slot)) & DPL_PLANE_ALIGN_MASK;
+  return plane;
+}
+
+int Bench::slot_of(uint64_t address) const {
+  for (uint32_t p = 0; p < DPL_PLANES; ++p) {
+    PlaneBuffer plane = plane_of(regs_, p);
+    if (!plane_enabled(plane.format) || plane.pitch == 0) continue;
+    if (address >= plane.base && address < plane.base + 3ull * plane.pitch)
+      return static_cast<int>((address - plane.base) / plane.pitch);
+  }
+  return -1;
+}
+
+void Bench::check_frame(const DplFrameOut& frame) {
+  const DplRegs& regs = frame.regs;
+  const uint32_t ring = (frame.number - 1) % 3;
+  const bool aborted = memory_.error_sent() && frame.number == error_frame_;
+  const uint32_t x0 = regs.get(DPL_GEOM_ROI) & DPL_GEOM_X0_MASK;
+  const uint32_t y0 = (regs.get(DPL_GEOM_ROI) & DPL_GEOM_Y0_MASK) >> DPL_GEOM_Y0_SHIFT;
+  const uint32_t format_reg = regs.get(DPL_FORMAT);
+  const bool half = (format_reg & DPL_FORMAT_HALF) &&
+                    ((format_reg & DPL_FORMAT_DMS_MASK) >> DPL_FORMAT_DMS_SHIFT) == DPL_FORMAT_DMS_SUPER;
+  const uint32_t step = half ? 2 : 1;
+  uint64_t frame_mismatches = 0;
+  uint32_t planes = 0;
+  uint32_t sat = 0;
+  uint32_t clamp = 0;
+
+  if (frame.pixels.size() != static_cast<size_t>(frame.wout) * frame.hout) {
+    fail("model frame %u has %zu pixels for %ux%u", frame.number, frame.pixels.size(), frame.wout, frame.hout);
+    return;
+  }
+  uint32_t clamp_free = 0;
+  for (const DplPixel& pixel : frame.pixels) {
+    sat += pixel.sat;
+    clamp += pixel.clamp;
+    clamp_free += DplModel::clamp_may_differ(pixel);
+  }
+  last_sat_ = sat;
+  last_sat_own_ = count_saturated(frame);
+  last_clamp_ = clamp;
+  last_clamp_free_ = clamp_free;
+
+  const bool truth_valid = options_.width - x0 > 1 && options_.height - y0 > 1 && options_.cal_knots_x == 0;
+  auto accepts = accept_cycles_.find(frame.number & 0xFFFF);
+  bool timing = measure_latency_ && accepts != accept_cycles_.end();
+  const uint32_t beats = options_.width / 4;
+
+  for (uint32_t p = 0; p < DPL_PLANES; ++p) {
+    PlaneBuffer plane = plane_of(regs, p);
+    if (!plane_enabled(plane.format)) continue;
+    ++planes;
+    const uint32_t bytes = pixel_bytes(plane.format);
+    const uint64_t line_bytes = static_cast<uint64_t>(frame.wout) * bytes;
+    const uint64_t region = plane.base + static_cast<uint64_t>(ring) * plane.pitch;
+    uint32_t reports = 0;
+    uint64_t line_written = 0;
+
+    for (uint32_t y = 0; y < frame.hout; ++y) {
+      uint64_t line = region + static_cast<uint64_t>(y) * plane.stride;
+
+      // Every byte of the line written exactly once
+      for (uint64_t offset = 0; offset < line_bytes; ++offset) {
+        uint32_t count = memory_.count(line + offset);
+        line_written += count ? 1 : 0;
+        if (count > 1 || (count == 0 && !aborted)) {
+          if (reports++ < kMaxReports)
+            fail("frame %u plane %u (%s) line %u byte %llu written %u times", frame.number, p,
+                 format_name(plane.format), y, static_cast<unsigned long long>(offset), count);
+        }
+      }
+      if (aborted) continue;
+
+      for (uint32_t x = 0; x < frame.wout; ++x) {
+        uint32_t observed = 0;
+        uint64_t written_at = 0;
+        for (uint32_t k = 0; k < bytes; ++k) {
+          observed |= static_cast<uint32_t>(memory_.byte(line + x * bytes + k)) << (8 * k);
+          written_at = std::max(written_at, memory_.write_cycle(line + x * bytes + k));
+        }
+        const DplPixel& pixel = frame.pixels[static_cast<size_t>(y) * frame.wout + x];
+        ++pixels_compared_;
+
+        // Against the model
+        std::string why;
+        if (!DplModel::check(plane.format, pixel, observed, regs, frame.tables, &why)) {
+          ++frame_mismatches;
+          if (reports++ < kMaxReports)
+            fail("MISMATCH frame %u plane %u (%s) x %u y %u: expected 0x%x observed 0x%x %s", frame.number, p,
+                 format_name(plane.format), x, y, DplModel::encode(plane.format, pixel, regs, frame.tables),
+                 observed, why.c_str());
+        }
+
+        // Pad pixels are invalid whatever the model says
+        uint32_t sensor_x = step * x + x0;
+        uint32_t sensor_y = step * y + y0;
+        bool cropped = sensor_x >= options_.width || sensor_y >= options_.height;
+        if (cropped && !pixel.pad && reports++ < kMaxReports)
+          fail("model frame %u pixel x %u y %u lies outside the ROI but is not a pad pixel", frame.number, x, y);
+        if (cropped || pixel.pad) {
+          uint32_t invalid = plane.format == DPL_FMT_AOLP16 ? DPL_AOLP16_INVALID
+                             : plane.format == DPL_FMT_AOLP8 ? DPL_AOLP8_INVALID : 0;
+          if (observed != invalid && reports++ < kMaxReports) {
+            ++frame_mismatches;
+            fail("frame %u plane %u (%s) pad pixel x %u y %u is 0x%x, not 0x%x", frame.number, p,
+                 format_name(plane.format), x, y, observed, invalid);
+          }
+          continue;
+        }
+
+        // Against the true light of uniform regions, where the mirror keeps the mosaic phase
+        if (options_.width - x0 > 1 && options_.height - y0 > 1 && scene_.uniform_at(sensor_x, sensor_y, x0, y0)) {
+          int64_t stokes[3];
+          if (truth_valid) check_truth(frame, plane.format, x, y, observed);
+          if (exact_stokes(frame, sensor_x, sensor_y, stokes)) check_exact(frame, plane.format, x, y, observed, stokes);
+        }
+
+        // Latency from the sensor beat to the write carrying the result
+        if (timing) {
+          uint64_t earliest = 0;
+          for (uint32_t dy = 0; dy < step; ++dy)
+            for (uint32_t dx = 0; dx < step; ++dx) {
+              if (sensor_y + dy >= options_.height || sensor_x + dx >= options_.width) continue;
+              uint64_t accepted = accepts->second[static_cast<size_t>(sensor_y + dy) * beats + (sensor_x + dx) / 4];
+              if (accepted > 0 && (earliest == 0 || accepted < earliest)) earliest = accepted;
+            }
+          if (earliest > 0 && written_at > earliest) max_latency_ = std::max(max_latency_, written_at - earliest);
+        }
+      }
+    }
+
+    // Bursts stay inside one line
+    std::vector<Burst> bursts = memory_.take_bursts(region, region + static_cast<uint64_t>(frame.hout) * plane.stride);
+    for (const Burst& burst : bursts) {
+      uint64_t first_line = (burst.address - region) / plane.stride;
+      uint64_t offset = (burst.address - region) % plane.stride;
+      if (offset + 32ull * burst.beats > (line_bytes + 31) / 32 * 32 && reports++ < kMaxReports)
+        fail("frame %u plane %u burst at 0x%010llx of %u beats leaves line %llu", frame.number, p,
+             static_cast<unsigned long long>(burst.address), burst.beats, static_cast<unsigned long long>(first_line));
+    }
+
+    // Nothing else written inside the frame buffer
+    uint64_t written = memory_.release(region, region + static_cast<uint64_t>(frame.hout) * plane.stride);
+    if (written != line_written)
+      fail("frame %u plane %u: %llu bytes written between lines", frame.number, p,
+           static_cast<unsigned long long>(written - line_written));
+  }
+
+  // Line period and latency of the frame
+  if (timing && options_.height > 1) {
+    const std::vector<uint64_t>& cycles = accepts->second;
+    uint64_t first = cycles[0];
+    uint64_t last = cycles[static_cast<size_t>(options_.height - 1) * beats];
+    if (last > first) {
+      line_period_ = static_cast<double>(last - first) / (options_.height - 1);
+      ++latency_frames_;
+    }
+  }
+  if (accepts != accept_cycles_.end()) accept_cycles_.erase(accepts);
+
+  if (options_.stats && !aborted) reference_stats(frame);
+  memory_.slot_finished(static_cast<int>(ring));
+  mismatches_ += frame_mismatches;
+  ++frames_checked_;
+  note("frame %u checked: %ux%u out, %u planes, slot %u%s, %llu mismatches", frame.number, frame.wout, frame.hout,
+       planes, ring, aborted ? ", aborted by error response" : "", static_cast<unsigned long long>(frame_mismatches));
+}
+
+int64_t Bench::count_saturated(const DplFrameOut& frame) const {
+  // Recount only where the frame is the scene as rendered, without geometry faults or changes
+  if (options_.fault != Fault::none || options_.reset_mid || options_.disable_mid || options_.commit_last_line ||
+      options_.noise > 0.0 || options_.dms == DPL_FORMAT_DMS_EDGE)
+    return -1;
+  std::vector<uint16_t> raw;
+  scene_.frame(frame.number - 1, raw);
+  const uint32_t x0 = options_.roi_x;
+  const uint32_t y0 = options_.roi_y;
+  const int real_w = static_cast<int>(options_.width - x0);
+  const int real_h = static_cast<int>(options_.height - y0);
+  auto mirror = [](int u, int n) {
+    if (n == 1) return 0;
+    if (n == 2) return ((u % 2) + 2) % 2;
+    if (u < 0) return -u;
+    if (u > n - 1) return 2 * (n - 1) - u;
+    return u;
+  };
+  auto saturated = [&](int u, int v) {
+    int x = mirror(u, real_w);
+    int y = mirror(v, real_h);
+    return raw[static_cast<size_t>(y + y0) * options_.width + x + x0] >= scene_.full_scale();
+  };
+  const bool super = options_.dms == DPL_FORMAT_DMS_SUPER;
+  const bool half = super && options_.half;
+  int64_t total = 0;
+  for (uint32_t y = 0; y < frame.hout; ++y)
+    for (uint32_t x = 0; x < frame.wout; ++x) {
+      int u = static_cast<int>(half ? 2 * x : x);
+      int v = static_cast<int>(half ? 2 * y : y);
+      if (u >= real_w || v >= real_h) continue;
+      bool flag = false;
+      if (super) {
+        int left = u - u % 2;
+        int top = v - v % 2;
+        for (int dy = 0; dy < 2; ++dy)
+          for (int dx = 0; dx < 2; ++dx) flag = flag || saturated(left + dx, top + dy);
+      } else {
+        for (int dy = -1; dy <= 1; ++dy)
+          for (int dx = -1; dx <= 1; ++dx) flag = flag || saturated(u + dx, v + dy);
+      }
+      total += flag;
+    }
+  return total;
+}
+
+bool Bench::exact_stokes(const DplFrameOut& frame, uint32_t sensor_x, uint32_t sensor_y, int64_t stokes[3]) const {
+  if (options_.noise > 0.0) return false;
+  const DplRegs& regs = frame.regs;
+  const Patch& patch = scene_.patch(scene_.patch_of(sensor_x, sensor_y));
+  const uint32_t shift = 12 - options_.bits;
+
+  // Intensity codes of a clean region are exact in every demosaic mode
+  int64_t codes[4];
+  for (int k = 0; k < 4; ++k) {
+    int64_t raw = scene_.raw_code(patch, 45 * k);
+    int64_t black = k % 2 ? (regs.get(k < 2 ? DPL_BLACK_0_45 : DPL_BLACK_90_135) >> DPL_BLACK_HI_SHIFT) & DPL_BLACK_MASK
+                          : regs.get(k < 2 ? DPL_BLACK_0_45 : DPL_BLACK_90_135) & DPL_BLACK_MASK;
+    codes[k] = 4 * (std::max<int64_t>(raw - black, 0) << shift);
+  }
+
+  // Per-pixel matrix from the grid, step by step as specified
+  int64_t matrix[12] = {16384, 0, 16384, 0, 16384, 0, -16384, 0, 0, 16384, 0, -16384};
+  const uint32_t cal = regs.get(DPL_CAL);
+  if (!(cal & DPL_CAL_BYPASS)) {
+    const int64_t knots_x = std::clamp<int64_t>(cal & DPL_CAL_KNOTS_X_MASK, 2, 33);
+    const int64_t knots_y = std::clamp<int64_t>((cal & DPL_CAL_KNOTS_Y_MASK) >> DPL_CAL_KNOTS_Y_SHIFT, 2, 33);
+    const int64_t spacing = std::clamp<int64_t>((cal & DPL_CAL_SPACING_MASK) >> DPL_CAL_SPACING_SHIFT, 32, 256);
+    const std::vector<std::array<int16_t, 12>>& grid = frame.tables.cal[(cal & DPL_CAL_BANK) ? 1 : 0];
+    if (grid.size() < 33u * 33u) return false;
+    const int64_t reciprocal = floor_div((1ll << 22) + spacing, 2 * spacing);
+    const int64_t cy = std::min<int64_t>(sensor_y / spacing, knots_y - 1);
+    const int64_t cy_next = std::min<int64_t>(cy + 1, knots_y - 1);
+    const int64_t t = cy < knots_y - 1 ? sensor_y - cy * spacing : 0;
+    const int64_t fy = floor_div(t * reciprocal + 32, 64);
+    const int64_t cx = std::min<int64_t>(sensor_x / spacing, knots_x - 1);
+    const int64_t j = cx < knots_x - 1 ? sensor_x - cx * spacing : 0;
+    auto vertical = [&](int64_t k, int c) {
+      int64_t top = grid[33 * cy + k][c];
+      int64_t bottom = grid[33 * cy_next + k][c];
+      return floor_div((bottom - top) * fy + (1ll << 15) * top + (1ll << 14) + (1ll << 12), 1ll << 13);
+    };
+    for (int c = 0; c < 12; ++c) {
+      int64_t here = vertical(cx, c);
+      int64_t slope = cx < knots_x - 1 ? floor_div((vertical(cx + 1, c) - here) * reciprocal, 1ll << 13) : 0;
+      matrix[c] = floor_div((1ll << 8) * here + j * slope, 1ll << 10);
+    }
+  }
+  for (int r = 0; r < 3; ++r) {
+    int64_t sum = 0;
+    for (int i = 0; i < 4; ++i) sum += matrix[4 * r + i] * codes[i];
+    stokes[r] = cal & DPL_CAL_BYPASS ? (r == 0 ? codes[0] + codes[2] : r == 1 ? codes[0] - codes[2] : codes[1] - codes[3])
+                                     : floor_div(sum + (1ll << 13), 1ll << 14);
+  }
+  return true;
+}
+
+void Bench::check_exact(const DplFrameOut& frame, uint32_t format, uint32_t x, uint32_t y, uint32_t observed,
+                        const int64_t stokes[3]) {
+  const int64_t floor = frame.regs.get(DPL_POL_FLOOR) & DPL_POL_FLOOR_MASK;
+  const double s0 = static_cast<double>(stokes[0]);
+  const double magnitude = std::hypot(static_cast<double>(stokes[1]), static_cast<double>(stokes[2]));
+  const bool valid = stokes[0] > floor;
+  int64_t expected = 0;
+  int64_t slack = 0;
+  ++exact_checked_;
+
+  switch (format) {
+    case DPL_FMT_S0: expected = std::clamp<int64_t>(stokes[0], 0, 65535); break;
+    case DPL_FMT_S1: expected = std::clamp<int64_t>(stokes[1], -32768, 32767) & 0xFFFF; break;
+    case DPL_FMT_S2: expected = std::clamp<int64_t>(stokes[2], -32768, 32767) & 0xFFFF; break;
+    case DPL_FMT_DOLP8:
+    case DPL_FMT_DOLP16: {
+      int64_t top = format == DPL_FMT_DOLP8 ? 255 : 65535;
+      if (valid && magnitude < 16.0) {
+        --exact_checked_;
+        return;
+      }
+      expected = valid ? std::min<int64_t>(top, std::llround(magnitude / s0 * (top + 1))) : 0;
+      slack = valid ? (format == DPL_FMT_DOLP8 ? 1 : 32) : 0;
+      break;
+    }
+    case DPL_FMT_AOLP8:
+    case DPL_FMT_AOLP16: {
+      double codes = format == DPL_FMT_AOLP8 ? 256.0 : 65536.0;
+      uint32_t invalid = format == DPL_FMT_AOLP8 ? DPL_AOLP8_INVALID : DPL_AOLP16_INVALID;
+      if (!valid) {
+        expected = invalid;
+        break;
+      }
+      if (magnitude < 16.0) {
+        --exact_checked_;
+        return;
+      }
+      double angle = std::atan2(static_cast<double>(stokes[2]), static_cast<double>(stokes[1])) * 90.0 / kPi;
+      if (angle < 0.0) angle += 180.0;
+      double limit = format == DPL_FMT_AOLP8 ? 1.0 * 180.0 / codes + 0.5 * 180.0 / codes : 0.05 + 0.5 * 180.0 / codes;
+      if (observed == invalid || circular_degrees(observed * 180.0 / codes, angle) > limit + 1e-9)
+        fail("frame %u %s x %u y %u is 0x%x, the exact Stokes codes %lld %lld %lld give %.4f deg", frame.number,
+             format_name(format), x, y, observed, static_cast<long long>(stokes[0]), static_cast<long long>(stokes[1]),
+             static_cast<long long>(stokes[2]), angle);
+      return;
+    }
+    default:
+      --exact_checked_;
+      return;
+  }
+  if (std::llabs(static_cast<int64_t>(observed) - expected) > slack)
+    fail("frame %u %s x %u y %u is 0x%x, the exact Stokes codes %lld %lld %lld give 0x%llx", frame.number,
+         format_name(format), x, y, observed, static_cast<long long>(stokes[0]), static_cast<long long>(stokes[1]),
+         static_cast<long long>(stokes[2]), static_cast<unsigned long long>(expected));
+}
+
+void Bench::check_truth(const DplFrameOut& frame, uint32_t format, uint32_t x, uint32_t y, uint32_t observed) {
+  const uint32_t x0 = frame.regs.get(DPL_GEOM_ROI) & DPL_GEOM_X0_MASK;
+  const uint32_t y0 = (frame.regs.get(DPL_GEOM_ROI) & DPL_GEOM_Y0_MASK) >> DPL_GEOM_Y0_SHIFT;
+  const bool half = frame.wout != frame.width;
+  const uint32_t sensor_x = (half ? 2 * x : x) + x0;
+  const uint32_t sensor_y = (half ? 2 * y : y) + y0;
+  const Patch& patch = scene_.patch(scene_.patch_of(sensor_x, sensor_y));
+  const double scale = static_cast<double>(1u << (12 - options_.bits));
+  const double s0 = patch.s0 * scale;
+  const double magnitude = s0 * patch.dolp;
+  const double s1 = magnitude * std::cos(2.0 * patch.aolp_deg * kPi / 180.0);
+  const double s2 = magnitude * std::sin(2.0 * patch.aolp_deg * kPi / 180.0);
+  const double error = 2.0 * scene_.pixel_error() * scale;
+  const double floor = static_cast<double>(frame.regs.get(DPL_POL_FLOOR) & DPL_POL_FLOOR_MASK);
+  double expected = 0.0;
+  double value = 0.0;
+  double bound = 0.0;
+  const char* what = "";
+
+  ++truth_checked_;
+  switch (format) {
+    case DPL_FMT_S0:
+    case DPL_FMT_S1:
+    case DPL_FMT_S2: {
+      double truth = format == DPL_FMT_S0 ? s0 : format == DPL_FMT_S1 ? s1 : s2;
+      expected = format == DPL_FMT_S0 ? std::min(4.0 * truth, 65535.0) : std::clamp(4.0 * truth, -32768.0, 32767.0);
+      value = format == DPL_FMT_S0 ? static_cast<double>(observed) : static_cast<double>(static_cast<int16_t>(observed));
+      bound = 4.0 * error + 0.5;
+      what = "Stokes code";
+      break;
+    }
+    case DPL_FMT_DOLP8:
+    case DPL_FMT_DOLP16: {
+      double codes = format == DPL_FMT_DOLP8 ? 256.0 : 65536.0;
+      if (4.0 * (s0 + error) <= floor) {
+        expected = 0.0;
+        value = observed;
+        bound = 0.0;
+      } else if (4.0 * (s0 - error) > floor) {
+        expected = patch.dolp;
+        value = observed / codes;
+        bound = (std::sqrt(2.0) * error + patch.dolp * error) / (s0 - error) +
+                (format == DPL_FMT_DOLP8 ? 1.5 / 256.0 : 1.0 / 2048.0 + 1.0 / 65536.0);
+      } else {
+        --truth_checked_;
+        return;
+      }
+      what = "DoLP";
+      break;
+    }
+    case DPL_FMT_AOLP8:
+    case DPL_FMT_AOLP16: {
+      uint32_t invalid = format == DPL_FMT_AOLP8 ? DPL_AOLP8_INVALID : DPL_AOLP16_INVALID;
+      double codes = format == DPL_FMT_AOLP8 ? 256.0 : 65536.0;
+      if (4.0 * (s0 + error) <= floor) {
+        if (observed != invalid) fail("frame %u AoLP x %u y %u is 0x%x below the floor, not invalid", frame.number, x, y, observed);
+        return;
+      }
+      if (4.0 * (s0 - error) <= floor || magnitude - std::sqrt(2.0) * error < 4.0) {
+        --truth_checked_;
+        return;
+      }
+      if (observed == invalid) {
+        fail("frame %u AoLP x %u y %u is invalid above the floor", frame.number, x, y);
+        return;
+      }
+      double angle = observed * 180.0 / codes;
+      double spread = std::asin(std::min(1.0, std::sqrt(2.0) * error / magnitude)) * 90.0 / kPi;
+      bound = spread + 0.05 + 1.5 * 180.0 / codes;
+      if (circular_degrees(angle, patch.aolp_deg) > bound)
+        fail("frame %u %s x %u y %u: %.3f deg, true %.3f deg, bound %.3f", frame.number, format_name(format), x, y, angle,
+             patch.aolp_deg, bound);
+      return;
+    }
+    default:
+      --truth_checked_;
+      return;
+  }
+  if (std::fabs(value - expected) > bound + 1e-9)
+    fail("frame %u %s x %u y %u: %s %.5f, true %.5f, bound %.5f", frame.number, format_name(format), x, y, what, value,
+         expected, bound);
+}
+
+void Bench::reference_stats(const DplFrameOut& frame) {
+  const DplRegs& regs = frame.regs;
+  const uint32_t threshold = regs.get(DPL_STS_THRESH) & DPL_STS_THRESH_MASK;
+  const uint32_t beats = (frame.wout + 3) / 4;
+  std::vector<uint32_t> column_of(beats, 0);
+  std::vector<uint32_t> row_of(frame.hout, 0);
+  for (uint32_t i = 0; i < 16; ++i) {
+    for (uint32_t b = i * beats / 16; b < (i + 1) * beats / 16; ++b) column_of[b] = i;
+    for (uint32_t y = i * frame.hout / 16; y < (i + 1) * frame.hout / 16; ++y) row_of[y] = i;
+  }
+  std::vector<TileStats> tiles(256);
+
+  for (uint32_t y = 0; y < frame.hout; ++y)
+    for (uint32_t x = 0; x < frame.wout; ++x) {
+      const DplPixel& pixel = frame.pixels[static_cast<size_t>(y) * frame.wout + x];
+      if (pixel.pad || pixel.floor) continue;
+      TileStats& tile = tiles[16 * row_of[y] + column_of[x / 4]];
+      uint32_t s0 = DplModel::encode(DPL_FMT_S0, pixel, regs, frame.tables);
+      uint32_t dolp = DplModel::encode(DPL_FMT_DOLP16, pixel, regs, frame.tables);
+      uint32_t aolp = DplModel::encode(DPL_FMT_AOLP16, pixel, regs, frame.tables);
+      ++tile.pixels;
+      tile.s0 += s0;
+      tile.dolp += dolp;
+      tile.dolp_slack += 32;
+
+      // Pixels near the threshold may count either way
+      if (dolp + 32 >= threshold && dolp <= threshold + 32) ++tile.count_slack;
+      else if (dolp > threshold) ++tile.count;
+
+      // Weight and bin, each with its specified slack
+      uint32_t weight = dolp >> 8;
+      bool weight_near = (dolp % 256) <= 32 || (dolp % 256) >= 256 - 32;
+      uint32_t weight_low = weight_near && weight > 0 ? weight - 1 : weight;
+      uint32_t weight_high = weight_near ? std::min(weight + 1, 255u) : weight;
+      uint32_t bin = aolp >> 11;
+      uint32_t within = aolp % 2048;
+      bool bin_near = within <= 18 || within >= 2048 - 18;
+      if (!bin_near) {
+        tile.hist_low[bin] += weight_low;
+        tile.hist_high[bin] += weight_high;
+      } else {
+        uint32_t other = within <= 18 ? (bin + 31) % 32 : (bin + 1) % 32;
+        tile.hist_high[bin] += weight_high;
+        tile.hist_high[other] += weight_high;
+      }
+    }
+  stats_refs_[frame.number & 0xFFFF] = tiles;
+  while (stats_refs_.size() > 8) stats_refs_.erase(stats_refs_.begin());
+}
+
+void Bench::read_stats() {
+  uint32_t info = read(DPL_STS_INFO);
+  if (!(info & DPL_STS_INFO_PUBLISHED)) return;
+  uint32_t number = info & DPL_STS_INFO_FRAME_MASK;
+  if (number == last_published_) return;
+  auto found = stats_refs_.find(number);
+  if (found == stats_refs_.end()) {
+    fail("STS_INFO publishes frame %u, which has no reference", number);
+    write(DPL_STS_RELEASE, 1);
+    last_published_ = number;
+    return;
+  }
+
+  // Hold the source so that no frame buffer is reused while the bank is read
+  bool held = quiesce_video();
+  note("reading the statistics of frame %u", number);
+  uint32_t reports = 0;
+  bool empty_read = false;
+  for (uint32_t t = 0; t < 256; ++t) {
+    const TileStats& tile = found->second[t];
+    if (tile.pixels == 0) {
+      if (!empty_read) {
+        empty_read = true;
+        uint32_t value = read(DPL_STS_WORD(t, DPL_STS_S0_LO)) | read(DPL_STS_WORD(t, DPL_STS_COUNT));
+        if (value != 0) fail("statistics of empty tile %u read 0x%x", t, value);
+      }
+      continue;
+    }
+    uint64_t s0 = read(DPL_STS_WORD(t, DPL_STS_S0_LO)) | static_cast<uint64_t>(read(DPL_STS_WORD(t, DPL_STS_S0_HI))) << 32;
+    uint64_t dolp = read(DPL_STS_WORD(t, DPL_STS_DOLP_LO)) |
+                    static_cast<uint64_t>(read(DPL_STS_WORD(t, DPL_STS_DOLP_HI))) << 32;
+    uint32_t count = read(DPL_STS_WORD(t, DPL_STS_COUNT));
+    bool bad = s0 != tile.s0 || dolp + tile.dolp_slack < tile.dolp || dolp > tile.dolp + tile.dolp_slack ||
+               count < tile.count || count > tile.count + tile.count_slack;
+    if (bad && reports++ < kMaxReports)
+      fail("frame %u tile %u: S0_SUM %llu (expected %llu), DOLP_SUM %llu (%llu within %llu), COUNT %u (%u to %u)",
+           number, t, static_cast<unsigned long long>(s0), static_cast<unsigned long long>(tile.s0),
+           static_cast<unsigned long long>(dolp), static_cast<unsigned long long>(tile.dolp),
+           static_cast<unsigned long long>(tile.dolp_slack), count, tile.count, tile.count + tile.count_slack);
+    for (uint32_t b = 0; b < DPL_STS_BINS; ++b) {
+      uint32_t value = read(DPL_STS_WORD(t, DPL_STS_HIST(b)));
+      if ((value < tile.hist_low[b] || value > tile.hist_high[b]) && reports++ < kMaxReports)
+        fail("frame %u tile %u HIST %u is %u, expected %llu to %llu", number, t, b, value,
+             static_cast<unsigned long long>(tile.hist_low[b]), static_cast<unsigned long long>(tile.hist_high[b]));
+    }
+  }
+
+  // A skipped frame must have raised the overrun
+  uint32_t status = read(DPL_STATUS);
+  bool skipped = last_published_ != 0 && number != ((last_published_ + 1) & 0xFFFF);
+  if (skipped && !(status & DPL_STATUS_STS_OVERRUN))
+    fail("statistics went from frame %u to %u without STATUS.STS_OVERRUN", last_published_, number);
+  if (status & DPL_STATUS_STS_OVERRUN) {
+    ++overruns_;
+    write(DPL_STATUS, DPL_STATUS_STS_OVERRUN);
+  }
+  write(DPL_STS_RELEASE, 1);
+  last_published_ = number;
+  ++banks_read_;
+  video_.set_hold(held);
+}
+
+void Bench::final_checks() {
+  // Frames the model finished but the block never reported
+  DplFrameOut frame;
+  while (model_.pop_frame(frame)) pending_.push_back(frame);
+  for (const DplFrameOut& left : pending_) fail("frame %u finished in the model but never reported done", left.number);
+  pending_.clear();
+
+  uint32_t status = read(DPL_STATUS);
+  if (!(status & DPL_STATUS_IDLE)) fail("STATUS 0x%08x not idle at the end", status);
+  if (status & DPL_STATUS_PENDING) fail("STATUS 0x%08x still pending at the end", status);
+  if ((status >> DPL_STATUS_FRAME_SHIFT) != last_done_) fail("STATUS.FRAME %u, last done frame %u", status >> 16, last_done_);
+
+  uint32_t frame_count = read(DPL_FRAME_COUNT);
+  if (frame_count != sof_count_ || frame_count != model_.frames_opened())
+    fail("FRAME_COUNT %u, %u frames started, the model %u", frame_count, sof_count_, model_.frames_opened());
+
+  uint32_t errors = read(DPL_ERR);
+  uint32_t expected = model_.err_bits();
+  if (errors != expected) fail("ERR 0x%03x, the model 0x%03x", errors, expected);
+  if (memory_.error_sent() && !(expected & DPL_ERR_DMA_RESP)) fail("the model missed the error response");
+  uint32_t first = read(DPL_ERR_FIRST);
+  if (first != model_.err_first()) fail("ERR_FIRST 0x%08x, the model 0x%08x", first, model_.err_first());
+  if (options_.err_resp && !memory_.error_sent()) fail("the error response was never sent");
+  if (commits_taken_ == 0 && commits_ > 0) fail("COMMIT_TAKEN never raised");
+
+  if (!options_.reset_mid) {
+    uint32_t sat = read(DPL_SAT_COUNT);
+    uint32_t clamp = read(DPL_CLAMP_COUNT);
+    if (sat != last_sat_) fail("SAT_COUNT %u, the model's last frame has %u saturated pixels", sat, last_sat_);
+    if (last_sat_own_ >= 0 && sat != static_cast<uint32_t>(last_sat_own_))
+      fail("SAT_COUNT %u, the scene gives %d saturated pixels", sat, static_cast<int>(last_sat_own_));
+    if (clamp + last_clamp_free_ < last_clamp_ || clamp > last_clamp_ + last_clamp_free_)
+      fail("CLAMP_COUNT %u, the last frame has %u clamped pixels (%u near DoLP 1)", clamp, last_clamp_,
+           last_clamp_free_);
+  }
+
+  // The last frame's statistics are published or counted as overrun
+  if (options_.stats) {
+    read_stats();
+    uint32_t info = read(DPL_STS_INFO);
+    uint32_t overrun = read(DPL_STATUS) & DPL_STATUS_STS_OVERRUN;
+    if (last_published_ != (last_done_ & 0xFFFF) && !overrun)
+      fail("statistics of the last frame %u neither published nor overrun (STS_INFO 0x%08x)", last_done_, info);
+    if (banks_read_ == 0) fail("no statistics bank was published");
+    note("%u statistics banks read, %u overruns", banks_read_, overruns_);
+  }
+
+  // Nothing written outside the frame buffers
+  uint64_t first_address = 0;
+  uint64_t stray = memory_.stray_bytes(&first_address);
+  if (stray) fail("%llu bytes written outside the planes' lines, first at 0x%010llx",
+                  static_cast<unsigned long long>(stray), static_cast<unsigned long long>(first_address));
+  for (const std::string& error : memory_.errors()) {
+    (void)error;
+    ++failures_;
+  }
+}
+
+int Bench::run() {
+  std::string planes;
+  for (uint32_t format : options_.planes) planes += std::string(planes.empty() ? "" : ",") + format_name(format);
+  std::printf("dpl_tb: scene %s, %ux%u, %u bits, dms %u%s, planes %s, roi %u,%u, %u frames, seed %llu\n",
+              options_.scene.c_str(), options_.width, options_.height, options_.bits, options_.dms,
+              options_.half ? " half" : "", planes.empty() ? "none" : planes.c_str(), options_.roi_x, options_.roi_y,
+              options_.frames, static_cast<unsigned long long>(options_.seed));
+
+  std::string abort_reason;
+  try {
+    reset_block(16);
+    program();
+    commit();
+    if (options_.err_resp) {
+      error_frame_ = options_.err_frame;
+      memory_.arm_error(static_cast<int>((options_.err_frame - 1) % 3), options_.err_burst);
+    }
+    set_enable(true);
+
+    std::set<uint32_t> committed;
+    bool disabled = false;
+    bool was_reset = false;
+    while (!video_.done()) {
+      tick();
+      if (top_->irq) handle_irq();
+      uint32_t frame = video_.frame_index();
+      uint32_t line = video_.line_index();
+      bool busy = video_.presenting();
+
+      if (options_.disable_mid && !disabled && busy && frame == 0 && line >= options_.height / 2) {
+        disabled = true;
+        note("clearing CTRL.ENABLE in line %u of frame 0", line);
+        quiesce_video();
+        write_register(DPL_CTRL, 0);
+        model_.set_enable(false);
+        enabled_ = false;
+        wait_idle("with the source held after disable");
+        set_enable(true);
+      }
+      if (options_.reset_mid && !was_reset && busy && frame == 0 && line >= options_.height / 2) {
+        was_reset = true;
+        note("reset in line %u of frame 0 with %u bursts outstanding", line, memory_.outstanding());
+        reset_block(3 + static_cast<uint32_t>(random_.range(0, 5)));
+        program();
+        commit();
+        set_enable(true);
+      }
+      if (options_.commit_last_line && busy && line + 1 == options_.height && frame + 1 < options_.frames &&
+          !committed.count(frame)) {
+        committed.insert(frame);
+        change_config();
+      }
+    }
+    counting_ = false;
+    wait_idle("after the last frame");
+    handle_irq();
+    final_checks();
+  } catch (const BenchAbort& abort) {
+    abort_reason = abort.reason;
+    ++failures_;
+    std::printf("ERROR [cycle %llu] %s\n", static_cast<unsigned long long>(cycle_), abort.reason.c_str());
+  }
+
+  // Targets
+  double acceptance = valid_cycles_ ? static_cast<double>(accepted_cycles_) / valid_cycles_ : 0.0;
+  std::printf("dpl_tb: acceptance %.4f (%llu of %llu valid cycles)\n", acceptance,
+              static_cast<unsigned long long>(accepted_cycles_), static_cast<unsigned long long>(valid_cycles_));
+  if (measure_latency_ && latency_frames_ > 0) {
+    double limit = options_.expect_latency_lines * line_period_ + 256.0;
+    std::printf("dpl_tb: latency %llu cycles, %.2f line periods + 256, line period %.1f cycles\n",
+                static_cast<unsigned long long>(max_latency_),
+                (static_cast<double>(max_latency_) - 256.0) / line_period_, line_period_);
+    if (options_.expect_latency_lines >= 0.0 && static_cast<double>(max_latency_) > limit) {
+      ++failures_;
+      std::printf("ERROR latency %llu cycles exceeds %.1f line periods + 256 = %.0f\n",
+                  static_cast<unsigned long long>(max_latency_), options_.expect_latency_lines, limit);
+    }
+  } else if (options_.expect_latency_lines >= 0.0) {
+    ++failures_;
+    std::printf("ERROR latency was not measured (it needs --mem-accept 1 and no faults, resets or disables)\n");
+  }
+  if (options_.expect_accept >= 0.0 && acceptance < options_.expect_accept) {
+    ++failures_;
+    std::printf("ERROR acceptance %.4f below the target %.4f\n", acceptance, options_.expect_accept);
+  }
+  if (options_.scene == "uniform" && options_.planes.size() > 0 && truth_checked_ == 0) {
+    ++failures_;
+    std::printf("ERROR no pixel was checked against the true Stokes values\n");
+  }
+  if (frames_checked_ == 0) {
+    ++failures_;
+    std::printf("ERROR no frame was compared\n");
+  }
+
+  std::printf("dpl_tb: %llu values checked against exact Stokes codes\n", static_cast<unsigned long long>(exact_checked_));
+  std::printf("dpl_tb: %u frames, %llu pixels compared, %llu mismatches, %llu checked against the truth, "
+              "%llu bursts, %u outstanding at most, %llu cycles\n",
+              frames_checked_, static_cast<unsigned long long>(pixels_compared_),
+              static_cast<unsigned long long>(mismatches_), static_cast<unsigned long long>(truth_checked_),
+              static_cast<unsigned long long>(memory_.bursts()), memory_.max_outstanding(),
+              static_cast<unsigned long long>(cycle_));
+  std::printf("dpl_tb: %s (%llu errors)\n", failures_ ? "FAIL" : "PASS", static_cast<unsigned long long>(failures_));
+  return failures_ ? 1 : 0;
+}

@@ -1,0 +1,176 @@
+// Top-level testbench
+
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <memory>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "dpl_model.h"
+#include "tb_memory.h"
+#include "tb_options.h"
+#include "tb_scene.h"
+#include "tb_video.h"
+
+class Vdpl_tb;
+class VerilatedContext;
+
+// Thrown to end a run that can't go on
+struct BenchAbort {
+  std::string reason;
+};
+
+// Reference statistics of one tile, with the specified slack
+struct TileStats {
+  uint32_t pixels = 0;
+  uint64_t s0 = 0;
+  uint64_t dolp = 0;
+  uint64_t dolp_slack = 0;
+  uint32_t count = 0;
+  uint32_t count_slack = 0;
+  uint64_t hist_low[32] = {};
+  uint64_t hist_high[32] = {};
+};
+
+struct PlaneBuffer {
+  uint32_t format = 0;
+  uint64_t base = 0;
+  uint32_t stride = 0;
+  uint32_t pitch = 0;
+};
+
+class Bench {
+ public:
+  Bench(const Options& options, VerilatedContext* context);
+  ~Bench();
+
+  // Run the whole test; returns the process exit code
+  int run();
+
+ private:
+  struct ControlPins {
+    bool awvalid = false;
+    uint32_t awaddr = 0;
+    bool wvalid = false;
+    uint32_t wdata = 0;
+    uint32_t wstrb = 0xF;
+    bool bready = false;
+    bool arvalid = false;
+    uint32_t araddr = 0;
+    bool rready = false;
+  };
+
+  struct ControlFire {
+    bool aw = false;
+    bool w = false;
+    bool b = false;
+    bool ar = false;
+    bool r = false;
+    uint32_t bresp = 0;
+    uint32_t rdata = 0;
+    uint32_t rresp = 0;
+    bool video_ready = false;
+  };
+
+  // One clock cycle of every model around the block
+  void tick();
+  void on_video_beat(const VideoBeat& beat);
+
+  // AXI4-Lite master
+  uint32_t read(uint32_t address);
+  void write(uint32_t address, uint32_t data, uint32_t strobes = 0xF);
+  void write_register(uint32_t address, uint32_t data);
+
+  // Firmware
+  void reset_block(uint32_t cycles);
+  void first_access();
+  void program();
+  void configure_planes();
+  void commit();
+  void set_enable(bool enable);
+  bool quiesce_video();
+  void handle_irq();
+  void on_frame_done();
+  void wait_idle(const char* why);
+  void change_config();
+
+  // Frame checks
+  void check_frame(const DplFrameOut& frame);
+  void check_truth(const DplFrameOut& frame, uint32_t format, uint32_t x, uint32_t y, uint32_t observed);
+  void final_checks();
+  bool exact_stokes(const DplFrameOut& frame, uint32_t sensor_x, uint32_t sensor_y, int64_t stokes[3]) const;
+  void check_exact(const DplFrameOut& frame, uint32_t format, uint32_t x, uint32_t y, uint32_t observed,
+                   const int64_t stokes[3]);
+  void reference_stats(const DplFrameOut& frame);
+  void read_stats();
+  int64_t count_saturated(const DplFrameOut& frame) const;
+
+  void fail(const char* format, ...);
+  void note(const char* format, ...);
+  PlaneBuffer plane_of(const DplRegs& regs, uint32_t slot) const;
+  int slot_of(uint64_t address) const;
+
+  Options options_;
+  VerilatedContext* context_;
+  std::unique_ptr<Vdpl_tb> top_;
+  Scene scene_;
+  VideoSource video_;
+  Memory memory_;
+  DplModel model_;
+  Random random_;
+
+  DplRegs regs_;
+  DplTables tables_;
+  MemOutputs mem_out_;
+  ControlPins control_;
+  ControlFire fire_;
+  bool reset_n_ = false;
+  uint32_t reset_cycles_ = 0;
+  bool enabled_ = false;
+  uint64_t cycle_ = 0;
+  uint64_t last_progress_ = 0;
+
+  // Frames
+  std::deque<DplFrameOut> pending_;
+  uint32_t frames_checked_ = 0;
+  uint32_t last_done_ = 0;
+  uint32_t sof_count_ = 0;
+  uint32_t commits_ = 0;
+  uint32_t commits_taken_ = 0;
+  uint32_t error_frame_ = 0;
+  bool error_checked_ = false;
+  uint32_t last_sat_ = 0;
+  uint32_t last_clamp_ = 0;
+  int64_t last_sat_own_ = -1;
+  uint32_t last_clamp_free_ = 0;
+
+  // Statistics
+  std::map<uint32_t, std::vector<TileStats>> stats_refs_;
+  uint32_t last_published_ = 0;
+  uint32_t banks_read_ = 0;
+  uint32_t overruns_ = 0;
+
+  // Measurements
+  bool measure_latency_ = false;
+  uint32_t latency_row_ = 0;
+  uint32_t latency_beat_ = 0;
+  uint32_t latency_frame_ = 0;
+  std::map<uint32_t, std::vector<uint64_t>> accept_cycles_;
+  uint64_t valid_cycles_ = 0;
+  uint64_t accepted_cycles_ = 0;
+  bool counting_ = false;
+  uint64_t max_latency_ = 0;
+  double line_period_ = 0.0;
+  uint32_t latency_frames_ = 0;
+  uint64_t truth_checked_ = 0;
+  uint64_t exact_checked_ = 0;
+
+  // Results
+  uint64_t failures_ = 0;
+  uint64_t mismatches_ = 0;
+  uint64_t pixels_compared_ = 0;
+};

@@ -1,0 +1,29 @@
+// Harness entry point
+
+#include <cstdio>
+#include <memory>
+
+#include "tb_bench.h"
+#include "tb_options.h"
+#include "verilated.h"
+
+int main(int argc, char** argv) {
+  Options options;
+  if (!parse_options(argc, argv, options)) {
+    std::printf("dpl_tb: FAIL (bad command line)\n");
+    return 2;
+  }
+
+  // Mid-run events need a frame after them
+  if ((options.reset_mid || options.disable_mid) && options.frames < 2) options.frames = 2;
+  if (options.fault == Fault::no_sof && options.frames < 3) options.frames = 3;
+  if (options.fault != Fault::none && options.frames < 2) options.frames = 2;
+
+  std::unique_ptr<VerilatedContext> context(new VerilatedContext);
+  context->fatalOnError(false);
+  context->commandArgs(argc, argv);
+  context->randSeed(static_cast<int>(options.seed & 0x7FFFFFFF));
+
+  Bench bench(options, context.get());
+  return bench.run();
+}

@@ -1,0 +1,204 @@
+// Harness options
+
+#include "tb_options.h"
+
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <sstream>
+
+#include "dpl_regs.h"
+
+namespace {
+
+const char* const kFormatNames[] = {"off", "s0", "s1", "s2", "dolp8", "dolp16", "aolp8", "aolp16", "rgb"};
+
+std::vector<std::string> split(const std::string& text, char separator) {
+  std::vector<std::string> parts;
+  std::stringstream stream(text);
+  std::string part;
+  while (std::getline(stream, part, separator)) parts.push_back(part);
+  return parts;
+}
+
+bool to_uint(const std::string& text, uint32_t& value) {
+  char* end = nullptr;
+  unsigned long parsed = std::strtoul(text.c_str(), &end, 0);
+  if (text.empty() || *end != '\0') return false;
+  value = static_cast<uint32_t>(parsed);
+  return true;
+}
+
+bool to_double(const std::string& text, double& value) {
+  char* end = nullptr;
+  value = std::strtod(text.c_str(), &end);
+  return !text.empty() && *end == '\0';
+}
+
+bool parse_pair(const std::string& text, uint32_t& first, uint32_t& second) {
+  std::vector<std::string> parts = split(text, text.find(':') != std::string::npos ? ':' : ',');
+  return parts.size() == 2 && to_uint(parts[0], first) && to_uint(parts[1], second);
+}
+
+}  // namespace
+
+const char* format_name(uint32_t format) { return format <= 8 ? kFormatNames[format] : "reserved"; }
+
+const char* fault_name(Fault fault) {
+  switch (fault) {
+    case Fault::short_line: return "short";
+    case Fault::long_line: return "long";
+    case Fault::no_eol: return "noeol";
+    case Fault::early_sof: return "early";
+    case Fault::extra_lines: return "extra";
+    case Fault::no_sof: return "nosof";
+    default: return "none";
+  }
+}
+
+bool parse_options(int argc, char** argv, Options& options) {
+  for (int i = 1; i < argc; ++i) {
+    std::string name = argv[i];
+
+    // Pass simulator plusargs through
+    if (!name.empty() && name[0] == '+') continue;
+
+    // Flags without a value
+    if (name == "--half") { options.half = true; continue; }
+    if (name == "--disable-mid") { options.disable_mid = true; continue; }
+    if (name == "--commit-last-line") { options.commit_last_line = true; continue; }
+    if (name == "--reset-mid") { options.reset_mid = true; continue; }
+    if (name == "--no-planes") { options.no_planes = true; continue; }
+    if (name == "--stats") { options.stats = true; continue; }
+
+    if (i + 1 >= argc) {
+      std::fprintf(stderr, "dpl_tb: option %s needs a value\n", name.c_str());
+      return false;
+    }
+    std::string value = argv[++i];
+    bool ok = true;
+
+    if (name == "--scene") {
+      options.scene = value;
+      ok = value == "malus" || value == "edges" || value == "uniform" || value == "gratings" ||
+           value == "random";
+    } else if (name == "--w") {
+      ok = to_uint(value, options.width);
+    } else if (name == "--h") {
+      ok = to_uint(value, options.height);
+    } else if (name == "--bits") {
+      ok = to_uint(value, options.bits) && (options.bits == 8 || options.bits == 10 || options.bits == 12);
+    } else if (name == "--mosaic") {
+      std::vector<std::string> parts = split(value, ',');
+      ok = parts.size() == 4;
+      int seen = 0;
+      for (size_t k = 0; ok && k < 4; ++k) {
+        uint32_t degrees = 0;
+        ok = to_uint(parts[k], degrees) && (degrees == 0 || degrees == 45 || degrees == 90 || degrees == 135);
+        options.mosaic[k] = static_cast<int>(degrees);
+        seen |= 1 << (degrees / 45);
+      }
+      ok = ok && seen == 0xF;
+    } else if (name == "--dms") {
+      if (value == "bilinear") options.dms = DPL_FORMAT_DMS_BILINEAR;
+      else if (value == "edge") options.dms = DPL_FORMAT_DMS_EDGE;
+      else if (value == "super") options.dms = DPL_FORMAT_DMS_SUPER;
+      else ok = false;
+    } else if (name == "--planes") {
+      options.planes.clear();
+      for (const std::string& part : split(value, ',')) {
+        uint32_t format = 0;
+        for (uint32_t code = 1; code <= 8; ++code)
+          if (part == kFormatNames[code]) format = code;
+        ok = ok && format != 0;
+        options.planes.push_back(format);
+      }
+      ok = ok && !options.planes.empty() && options.planes.size() <= DPL_PLANES;
+    } else if (name == "--mem-accept") {
+      ok = to_double(value, options.mem_accept) && options.mem_accept > 0.0 && options.mem_accept <= 1.0;
+    } else if (name == "--resp-lat") {
+      ok = parse_pair(value, options.resp_min, options.resp_max) && options.resp_min >= 1 &&
+           options.resp_min <= options.resp_max;
+    } else if (name == "--seed") {
+      uint32_t seed = 0;
+      ok = to_uint(value, seed);
+      options.seed = seed;
+    } else if (name == "--roi") {
+      ok = parse_pair(value, options.roi_x, options.roi_y);
+    } else if (name == "--noise") {
+      ok = to_double(value, options.noise) && options.noise >= 0.0;
+    } else if (name == "--defects") {
+      ok = to_uint(value, options.defects);
+    } else if (name == "--over") {
+      ok = to_uint(value, options.over);
+    } else if (name == "--frames") {
+      ok = to_uint(value, options.frames) && options.frames >= 1;
+    } else if (name == "--black") {
+      std::vector<std::string> parts = split(value, ',');
+      ok = parts.size() == 1 || parts.size() == 4;
+      for (size_t k = 0; ok && k < 4; ++k)
+        ok = to_uint(parts[parts.size() == 1 ? 0 : k], options.black[k]) && options.black[k] <= 0xFFF;
+    } else if (name == "--floor") {
+      ok = to_uint(value, options.floor);
+    } else if (name == "--hblank") {
+      uint32_t cycles = 0;
+      ok = to_uint(value, cycles);
+      options.hblank = static_cast<int>(cycles);
+    } else if (name == "--vblank") {
+      uint32_t cycles = 0;
+      ok = to_uint(value, cycles);
+      options.vblank = static_cast<int>(cycles);
+    } else if (name == "--pace") {
+      ok = to_double(value, options.pace) && options.pace > 0.0 && options.pace <= 1.0;
+    } else if (name == "--fault") {
+      if (value == "short") options.fault = Fault::short_line;
+      else if (value == "long") options.fault = Fault::long_line;
+      else if (value == "noeol") options.fault = Fault::no_eol;
+      else if (value == "early") options.fault = Fault::early_sof;
+      else if (value == "extra") options.fault = Fault::extra_lines;
+      else if (value == "nosof") options.fault = Fault::no_sof;
+      else ok = false;
+    } else if (name == "--err-resp") {
+      options.err_resp = true;
+      ok = parse_pair(value, options.err_frame, options.err_burst) && options.err_frame >= 1;
+    } else if (name == "--cal") {
+      std::vector<std::string> parts = split(value, ',');
+      ok = parts.size() == 3 && to_uint(parts[0], options.cal_knots_x) && to_uint(parts[1], options.cal_knots_y) &&
+           to_uint(parts[2], options.cal_spacing) && options.cal_knots_x >= 2 && options.cal_knots_x <= 33 &&
+           options.cal_knots_y >= 2 && options.cal_knots_y <= 33 && options.cal_spacing >= 32 &&
+           options.cal_spacing <= 256;
+    } else if (name == "--expect-accept") {
+      ok = to_double(value, options.expect_accept);
+    } else if (name == "--expect-latency-lines") {
+      ok = to_double(value, options.expect_latency_lines);
+    } else if (name == "--watchdog") {
+      uint32_t cycles = 0;
+      ok = to_uint(value, cycles) && cycles > 0;
+      options.watchdog = cycles;
+    } else if (name == "--burst-age") {
+      ok = to_uint(value, options.burst_age) && options.burst_age <= 255;
+    } else {
+      std::fprintf(stderr, "dpl_tb: unknown option %s\n", name.c_str());
+      return false;
+    }
+
+    if (!ok) {
+      std::fprintf(stderr, "dpl_tb: bad value '%s' for %s\n", value.c_str(), name.c_str());
+      return false;
+    }
+  }
+
+  // Check geometry against the specification's range
+  if (options.width < 64 || options.width > 5376 || options.width % 4 != 0 || options.height < 8 ||
+      options.height > 8192) {
+    std::fprintf(stderr, "dpl_tb: frame %ux%u is outside the specification's range\n", options.width,
+                 options.height);
+    return false;
+  }
+  if (options.roi_x >= options.width || options.roi_y >= options.height) {
+    std::fprintf(stderr, "dpl_tb: ROI origin %u,%u is outside the frame\n", options.roi_x, options.roi_y);
+    return false;
+  }
+  if (options.no_planes) options.planes.clear();
+  return true;
+}

@@ -1,0 +1,57 @@
+// Harness options
+
+#pragma once
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+enum class Fault { none, short_line, long_line, no_eol, early_sof, extra_lines, no_sof };
+
+struct Options {
+  std::string scene = "malus";
+  uint32_t width = 64;
+  uint32_t height = 8;
+  uint32_t bits = 12;
+  int mosaic[4] = {90, 45, 135, 0};
+  uint32_t dms = 0;
+  bool half = false;
+  std::vector<uint32_t> planes = {1, 4, 6};
+  bool no_planes = false;
+  bool stats = false;
+  uint32_t cal_knots_x = 0;
+  uint32_t cal_knots_y = 0;
+  uint32_t cal_spacing = 0;
+  double mem_accept = 0.7;
+  uint32_t resp_min = 1;
+  uint32_t resp_max = 40;
+  uint64_t seed = 1;
+  uint32_t roi_x = 0;
+  uint32_t roi_y = 0;
+  double noise = 0.0;
+  uint32_t defects = 0;
+  uint32_t over = 0;
+  uint32_t frames = 1;
+  uint32_t black[4] = {0, 0, 0, 0};
+  uint32_t floor = 0;
+  int hblank = -1;
+  int vblank = -1;
+  double pace = 1.0;
+  Fault fault = Fault::none;
+  bool err_resp = false;
+  uint32_t err_frame = 0;
+  uint32_t err_burst = 0;
+  bool disable_mid = false;
+  bool commit_last_line = false;
+  bool reset_mid = false;
+  double expect_accept = -1.0;
+  double expect_latency_lines = -1.0;
+  uint64_t watchdog = 200000;
+  uint32_t burst_age = 64;
+};
+
+// Parse the command line; returns false and prints the reason on a bad option
+bool parse_options(int argc, char** argv, Options& options);
+
+const char* fault_name(Fault fault);
+const char* format_name(uint32_t format);

@@ -1,0 +1,189 @@
+// Synthetic polarization scenes
+
+#include "tb_scene.h"
+
+#include <algorithm>
+#include <cmath>
+
+#include "tb_random.h"
+
+namespace {
+
+const double kPi = 3.14159265358979323846;
+
+}  // namespace
+
+Scene::Scene(const Options& options)
+    : options_(options), width_(options.width), height_(options.height),
+      full_scale_((1u << options.bits) - 1) {
+  Random random(options.seed * 7919 + 17);
+  const double full = full_scale_;
+  const uint32_t shift = 12 - options.bits;
+  pixel_error_ = 0.5 + 6.0 * options.noise;
+
+  // Draw one region's light
+  auto draw_patch = [&](uint32_t index) {
+    Patch patch;
+    double black_max = *std::max_element(options.black, options.black + 4);
+    double headroom = full - black_max;
+    patch.dolp = 0.05 + 0.85 * random.uniform();
+    patch.aolp_deg = 180.0 * random.uniform();
+    patch.s0 = (0.2 + 1.1 * random.uniform()) * headroom / (1.0 + patch.dolp);
+
+    // Saturate about one region in eight
+    if (index % 8 == 5) patch.s0 = 1.2 * 2.0 * headroom / (1.0 + patch.dolp);
+
+    // Place exact-valued dark regions at, above and below the floor
+    if (options.floor > 0 && index % 4 == 2) {
+      double level = std::floor(options.floor / (8.0 * (1u << shift)));
+      int kind = (index / 4) % 3;
+      if (kind == 1) level += 1.0;
+      if (kind == 2) level = std::floor(level / 2.0);
+      patch.s0 = 2.0 * level;
+      patch.dolp = 0.0;
+      patch.aolp_deg = 0.0;
+    }
+    return patch;
+  };
+
+  // Lay out regions
+  patch_map_.assign(width_ * height_, -1);
+  if (options.scene == "uniform") {
+    patches_.push_back(draw_patch(0));
+    patches_[0].s0 = std::min(patches_[0].s0, 0.9 * (full - 64.0) * 2.0 / (1.0 + patches_[0].dolp));
+    std::fill(patch_map_.begin(), patch_map_.end(), 0);
+  } else if (options.scene == "malus") {
+    uint32_t patch_w = std::max<uint32_t>(12, width_ / 16);
+    uint32_t patch_h = std::max<uint32_t>(8, height_ / 4);
+    uint32_t columns = (width_ + patch_w - 1) / patch_w;
+    uint32_t rows = (height_ + patch_h - 1) / patch_h;
+    for (uint32_t index = 0; index < columns * rows; ++index) patches_.push_back(draw_patch(index));
+    for (uint32_t y = 0; y < height_; ++y)
+      for (uint32_t x = 0; x < width_; ++x)
+        patch_map_[y * width_ + x] = static_cast<int>((y / patch_h) * columns + x / patch_w);
+  } else if (options.scene == "edges") {
+    const int lines = 3;
+    double line_x[lines], line_y[lines], line_angle[lines];
+    for (int k = 0; k < lines; ++k) {
+      line_x[k] = width_ * random.uniform();
+      line_y[k] = height_ * random.uniform();
+      line_angle[k] = kPi * random.uniform();
+    }
+    for (uint32_t index = 0; index < (1u << lines); ++index) patches_.push_back(draw_patch(index));
+    for (uint32_t y = 0; y < height_; ++y)
+      for (uint32_t x = 0; x < width_; ++x) {
+        int side = 0;
+        for (int k = 0; k < lines; ++k) {
+          double cross = std::cos(line_angle[k]) * (y - line_y[k]) - std::sin(line_angle[k]) * (x - line_x[k]);
+          if (cross > 0) side |= 1 << k;
+        }
+        patch_map_[y * width_ + x] = side;
+      }
+  } else {
+    patch_map_.clear();
+  }
+
+  // Mark regions whose pixels stay clear of clipping
+  for (Patch& patch : patches_) {
+    patch.checkable = true;
+    for (int k = 0; k < 4; ++k) {
+      int degrees = options.mosaic[k];
+      double raw = options.black[degrees / 45] + intensity(patch, degrees);
+      double value = intensity(patch, degrees);
+      if (raw > full - pixel_error_ - 1.0 || (value < pixel_error_ + 0.5 && options.noise > 0.0))
+        patch.checkable = false;
+    }
+  }
+
+  // Render the noise-free frame
+  base_.assign(width_ * height_, 0);
+  for (uint32_t y = 0; y < height_; ++y)
+    for (uint32_t x = 0; x < width_; ++x) {
+      uint32_t position = (y % 2) * 2 + (x % 2);
+      int degrees = options.mosaic[position];
+      double raw = 0.0;
+      if (options.scene == "gratings") {
+        Patch patch;
+        patch.aolp_deg = 90.0 + 89.0 * std::sin(2.0 * kPi * x / 37.0);
+        patch.dolp = 0.5 + 0.45 * std::sin(2.0 * kPi * y / 23.0);
+        patch.s0 = 0.7 * (full - options.black[degrees / 45]);
+        raw = options.black[degrees / 45] + intensity(patch, degrees);
+      } else if (options.scene == "random") {
+        raw = static_cast<double>(random.range(0, full_scale_));
+      } else {
+        raw = options.black[degrees / 45] + intensity(patches_[patch_map_[y * width_ + x]], degrees);
+      }
+      base_[y * width_ + x] = static_cast<uint16_t>(std::clamp(std::lround(raw), 0l, static_cast<long>(full_scale_)));
+    }
+
+  // Place defects and codes above full scale
+  dirty_.assign(width_ * height_, 0);
+  for (uint32_t k = 0; k < options.defects; ++k) {
+    uint32_t position = static_cast<uint32_t>(random.range(0, width_ * height_ - 1));
+    if (std::find(defect_list_.begin(), defect_list_.end(), position) != defect_list_.end()) continue;
+    defect_list_.push_back(position);
+    base_[position] = (k % 2) ? 0 : static_cast<uint16_t>(full_scale_);
+  }
+  std::sort(defect_list_.begin(), defect_list_.end());
+  for (uint32_t k = 0; k < options.over; ++k) {
+    uint32_t position = static_cast<uint32_t>(random.range(0, width_ * height_ - 1));
+    over_list_.push_back(position);
+    base_[position] = static_cast<uint16_t>(random.range(full_scale_ + 1, 0xFFFF));
+    dirty_[position] = 1;
+  }
+
+  // Keep defects out of the truth where their own window spans two regions
+  if (!patch_map_.empty())
+    for (uint32_t position : defect_list_) {
+      int x = static_cast<int>(position % width_);
+      int y = static_cast<int>(position / width_);
+      for (int dy = -2; dy <= 2; ++dy)
+        for (int dx = -2; dx <= 2; ++dx) {
+          int nx = x + dx;
+          int ny = y + dy;
+          if (nx < 0 || ny < 0 || nx >= static_cast<int>(width_) || ny >= static_cast<int>(height_)) continue;
+          if (patch_map_[ny * width_ + nx] != patch_map_[position]) dirty_[position] = 1;
+        }
+    }
+}
+
+double Scene::intensity(const Patch& patch, int degrees) const {
+  double angle = 2.0 * (degrees - patch.aolp_deg) * kPi / 180.0;
+  return 0.5 * patch.s0 * (1.0 + patch.dolp * std::cos(angle));
+}
+
+uint32_t Scene::raw_code(const Patch& patch, int degrees) const {
+  double raw = options_.black[degrees / 45] + intensity(patch, degrees);
+  return static_cast<uint32_t>(std::clamp(std::lround(raw), 0l, static_cast<long>(full_scale_)));
+}
+
+void Scene::frame(uint32_t index, std::vector<uint16_t>& raw) const {
+  raw = base_;
+  if (options_.noise <= 0.0) return;
+
+  // Add fresh noise to every pixel but the defects and overrange codes
+  Random random(options_.seed * 104729 + index * 31 + 3);
+  for (uint32_t position = 0; position < raw.size(); ++position) {
+    if (raw[position] > full_scale_) continue;
+    if (std::binary_search(defect_list_.begin(), defect_list_.end(), position)) continue;
+    double value = raw[position] + options_.noise * random.gaussian();
+    raw[position] = static_cast<uint16_t>(std::clamp(std::lround(value), 0l, static_cast<long>(full_scale_)));
+  }
+}
+
+bool Scene::uniform_at(uint32_t x, uint32_t y, uint32_t x0, uint32_t y0) const {
+  if (patch_map_.empty() || x >= width_ || y >= height_) return false;
+  int region = patch_map_[y * width_ + x];
+  if (!patches_[region].checkable) return false;
+  for (int dy = -2; dy <= 2; ++dy)
+    for (int dx = -2; dx <= 2; ++dx) {
+      int nx = static_cast<int>(x) + dx;
+      int ny = static_cast<int>(y) + dy;
+      if (nx < static_cast<int>(x0) || ny < static_cast<int>(y0) || nx >= static_cast<int>(width_) ||
+          ny >= static_cast<int>(height_))
+        continue;
+      uint32_t position = ny * width_ + nx;
+      if (patch_map_[position] != region || dirty_[position]) return false;
+    }
+  return true;
+}

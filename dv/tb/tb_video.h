@@ -1,0 +1,58 @@
+// AXI4-Stream video source
+
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <vector>
+
+#include "tb_options.h"
+#include "tb_random.h"
+#include "tb_scene.h"
+
+struct VideoBeat {
+  uint64_t data = 0;
+  bool sof = false;
+  bool eol = false;
+  uint32_t frame = 0;
+  uint32_t line = 0;
+  uint32_t gap = 0;
+};
+
+class VideoSource {
+ public:
+  VideoSource(const Options& options, const Scene& scene);
+
+  // Outputs for the coming clock edge
+  bool tvalid() const { return presenting_; }
+  const VideoBeat& beat() const { return current_; }
+
+  // Decide the outputs for the next cycle from the handshake seen at this edge
+  void step(bool accepted);
+
+  // Stop before the next beat, after the one on the bus is taken
+  void set_hold(bool hold) { hold_ = hold; }
+  bool presenting() const { return presenting_; }
+  bool held() const { return hold_; }
+
+  bool done() const { return presenting_ == false && queue_.empty() && next_frame_ >= frames_; }
+  uint32_t frame_index() const { return current_.frame; }
+  uint32_t line_index() const { return current_.line; }
+
+  // Append frames beyond those asked for
+  void add_frames(uint32_t count) { frames_ += count; }
+
+ private:
+  void build_frame(uint32_t index);
+
+  Options options_;
+  const Scene& scene_;
+  Random random_;
+  std::deque<VideoBeat> queue_;
+  VideoBeat current_;
+  bool presenting_ = false;
+  bool hold_ = false;
+  uint32_t idle_ = 0;
+  uint32_t next_frame_ = 0;
+  uint32_t frames_ = 0;
+};
