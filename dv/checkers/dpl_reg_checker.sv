@@ -1,0 +1,259 @@
+// Register block checker
+
+`include "dpl_defs.vh"
+`include "dpl_regs.vh"
+
+module dpl_reg_checker (
+    input logic aclk,
+    input logic aresetn,
+
+    // AXI4-Lite
+    input logic        s_axil_awready,
+    input logic        s_axil_wready,
+    input logic        s_axil_bvalid,
+    input logic        s_axil_bready,
+    input logic [ 1:0] s_axil_bresp,
+    input logic        s_axil_arvalid,
+    input logic        s_axil_arready,
+    input logic        s_axil_rvalid,
+    input logic        s_axil_rready,
+    input logic [31:0] s_axil_rdata,
+    input logic [ 1:0] s_axil_rresp,
+    input logic        irq,
+
+    // Applied writes
+    input logic                        wr_en,
+    input logic [`DPL_AXIL_ADDR_W-1:0] wr_addr,
+    input logic                        wr_go,
+
+    // Frame events and sets
+    input logic                    fe_sof_accept,
+    input logic                    fe_frame_start,
+    input logic                    frame_start,
+    input logic [`DPL_FRAME_W-1:0] frame_number,
+    input logic                    pending,
+    input logic [             3:0] irq_status,
+    input logic [             3:0] irq_enable,
+    input logic [           114:0] act_sample,
+    input logic                    act_dpc_bank,
+    input logic                    act_cal_bank,
+    input logic                    act_map_tone_bank,
+
+    // Table writes
+    input logic dpc_wr_en,
+    input logic dpc_wr_bank,
+    input logic cal_wr_en,
+    input logic cal_wr_bank,
+    input logic tone_wr_en,
+    input logic tone_wr_bank,
+
+    // Statistics read-out
+    input logic sts_rd_en,
+    input logic sts_rd_valid,
+
+    // Completion tracker
+    input logic       dma_frame_done,
+    input logic       sts_frame_done,
+    input logic [2:0] done_count,
+    input logic [2:0] done_credit
+);
+
+  localparam TRACK_DEPTH = 4;
+
+  logic read_open;
+  logic write_open;
+  logic start_due;
+  logic sts_open;
+
+  wire  commit_write = wr_en && (32'(wr_addr) == `DPL_REG_COMMIT) && wr_go;
+
+  // Track the open transfers and the frame between accept and start
+  always_ff @(posedge aclk) begin
+    if (!aresetn) begin
+      read_open  <= 1'b0;
+      write_open <= 1'b0;
+      start_due  <= 1'b0;
+      sts_open   <= 1'b0;
+    end else begin
+      if (s_axil_arvalid && s_axil_arready) begin
+        read_open <= 1'b1;
+      end else if (s_axil_rvalid && s_axil_rready) begin
+        read_open <= 1'b0;
+      end
+      if (wr_en) begin
+        write_open <= 1'b1;
+      end else if (s_axil_bvalid && s_axil_bready) begin
+        write_open <= 1'b0;
+      end
+      if (fe_frame_start) begin
+        start_due <= 1'b0;
+      end else if (fe_sof_accept) begin
+        start_due <= 1'b1;
+      end
+      if (sts_rd_en && !sts_rd_valid) begin
+        sts_open <= 1'b1;
+      end else if (sts_rd_valid) begin
+        sts_open <= 1'b0;
+      end
+    end
+  end
+
+  // Quiet ports through reset
+  assert_reset_quiet :
+  assert property (@(posedge aclk) !aresetn |-> !s_axil_awready && !s_axil_wready &&
+                   !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid && !irq)
+  else $error("%m: port active in reset");
+
+  default clocking cb @(posedge aclk);
+  endclocking
+  default disable iff (!aresetn);
+
+  // AXI4-Lite handshakes
+  assert_b_held :
+  assert property (s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid)
+  else $error("%m: write response dropped");
+
+  assert_r_held :
+  assert property (s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata))
+  else $error("%m: read response dropped or changed");
+
+  assert_okay :
+  assert property ((s_axil_bvalid |-> s_axil_bresp == 2'b00) and
+                   (s_axil_rvalid |-> s_axil_rresp == 2'b00))
+  else $error("%m: response not OKAY");
+
+  assert_one_read :
+  assert property (read_open |-> !s_axil_arready)
+  else $error("%m: second read taken");
+
+  assert_one_write :
+  assert property (wr_en |-> !write_open)
+  else $error("%m: write applied before the last response");
+
+  assert_r_after_ar :
+  assert property (s_axil_rvalid |-> read_open)
+  else $error("%m: read data without a request");
+
+  // Frames and sets
+  assert_frame_start_delay :
+  assert property (frame_start == $past(fe_frame_start))
+  else $error("%m: frame_start not one cycle after fe_frame_start");
+
+  assert_accept_then_start :
+  assert property (fe_sof_accept |-> !start_due || fe_frame_start)
+  else $error("%m: frame accepted before the last one started");
+
+  assert_frame_number :
+  assert property (fe_sof_accept |=> frame_number == $past(frame_number) + 1'b1)
+  else $error("%m: frame number not advanced");
+
+  assert_frame_number_held :
+  assert property (!fe_sof_accept |=> $stable(frame_number))
+  else $error("%m: frame number moved without a frame");
+
+  assert_commit_taken :
+  assert property (fe_sof_accept && pending && !commit_write |=> !pending)
+  else $error("%m: pending commit not taken");
+
+  assert_commit_kept :
+  assert property (commit_write |=> pending)
+  else $error("%m: commit lost");
+
+  assert_active_stable :
+  assert property (!$past(fe_frame_start) |-> $stable(act_sample))
+  else $error("%m: active set changed outside a frame start");
+
+  assert_irq_level :
+  assert property (irq == $past(|(irq_status & irq_enable)))
+  else $error("%m: irq does not follow the enabled status");
+
+  // Table writes go to the bank not in use
+  assert_dpc_bank :
+  assert property (dpc_wr_en |-> dpc_wr_bank != $past(act_dpc_bank))
+  else $error("%m: defect write to the active bank");
+
+  assert_cal_bank :
+  assert property (cal_wr_en |-> cal_wr_bank != $past(act_cal_bank))
+  else $error("%m: calibration write to the active bank");
+
+  assert_tone_bank :
+  assert property (tone_wr_en |-> tone_wr_bank != $past(act_map_tone_bank))
+  else $error("%m: tone write to the active bank");
+
+  assert_one_table :
+  assert property ($onehot0({dpc_wr_en, cal_wr_en, tone_wr_en}))
+  else $error("%m: two table writes at once");
+
+  // Statistics reads
+  assert_sts_one :
+  assert property (sts_open |-> !sts_rd_en)
+  else $error("%m: statistics read while one is open");
+
+  // Completion tracker bounds
+  assert_track_room :
+  assert property (dma_frame_done |-> done_count < 3'(TRACK_DEPTH))
+  else $error("%m: completion queue full");
+
+  assert_track_credit :
+  assert property (sts_frame_done |-> done_credit < 3'(TRACK_DEPTH))
+  else $error("%m: statistics completions run too far ahead");
+
+endmodule
+
+bind dpl_reg dpl_reg_checker u_reg_checker (
+    .aclk(aclk),
+    .aresetn(aresetn),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_wready(s_axil_wready),
+    .s_axil_bvalid(s_axil_bvalid),
+    .s_axil_bready(s_axil_bready),
+    .s_axil_bresp(s_axil_bresp),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_rvalid(s_axil_rvalid),
+    .s_axil_rready(s_axil_rready),
+    .s_axil_rdata(s_axil_rdata),
+    .s_axil_rresp(s_axil_rresp),
+    .irq(irq),
+    .wr_en(wr_en),
+    .wr_addr(wr_addr),
+    .wr_go(wr_data[0] && wr_strb[0]),
+    .fe_sof_accept(fe_sof_accept),
+    .fe_frame_start(fe_frame_start),
+    .frame_start(frame_start),
+    .frame_number(frame_number),
+    .pending(pending),
+    .irq_status(irq_status_reg),
+    .irq_enable(irq_enable_reg),
+    .act_sample({
+      act_width,
+      act_height,
+      act_x0,
+      act_y0,
+      act_bits,
+      act_layout,
+      act_dms,
+      act_half,
+      act_plane_fmt,
+      act_cal_bank,
+      act_dpc_bank,
+      act_map_tone_bank,
+      act_burst_age,
+      act_pol_floor
+    }),
+    .act_dpc_bank(act_dpc_bank),
+    .act_cal_bank(act_cal_bank),
+    .act_map_tone_bank(act_map_tone_bank),
+    .dpc_wr_en(dpc_wr_en),
+    .dpc_wr_bank(dpc_wr_bank),
+    .cal_wr_en(cal_wr_en),
+    .cal_wr_bank(cal_wr_bank),
+    .tone_wr_en(tone_wr_en),
+    .tone_wr_bank(tone_wr_bank),
+    .sts_rd_en(sts_rd_en),
+    .sts_rd_valid(sts_rd_valid),
+    .dma_frame_done(dma_frame_done),
+    .sts_frame_done(sts_frame_done),
+    .done_count(u_done.count_reg),
+    .done_credit(u_done.credit_reg)
+);
