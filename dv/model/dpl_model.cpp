@@ -1,6 +1,7 @@
 // Dipolog-ISP reference model
 
 #include "dpl_model.h"
+#include "dpl_model_cal.h"
 
 #include <algorithm>
 #include <cmath>
@@ -394,8 +395,9 @@ void DplModel::State::compute(DplFrameOut& out) {
   for (int32_t u = -2; u < real_width + 2; u++) column_map[u + 2] = mirror(u, real_width);
   for (int32_t u = -2; u < real_height + 2; u++) row_map[u + 2] = mirror(u, real_height);
 
-  // Demosaic and form Stokes codes with the ideal matrix
+  // Demosaic and form Stokes codes with the frame's calibration
   const bool superpixel = c.demosaic == DPL_FORMAT_DMS_SUPER;
+  const DplCalSetup calibration = DplCalSetup::from_regs(out.regs);
   for (uint32_t y = 0; y < out.hout; y++) {
     for (uint32_t x = 0; x < out.wout; x++) {
       int32_t cx = static_cast<int32_t>(c.half ? 2 * x : x);
@@ -437,12 +439,15 @@ void DplModel::State::compute(DplFrameOut& out) {
         }
       }
 
-      // Calibrate: the grid is not built yet, so the ideal matrix applies whatever CAL says
+      // Calibrate at the pixel's sensor position
       pixel.intensity = code;
       pixel.sat = sat;
-      pixel.s0 = code[DPL_ORI_0] + code[DPL_ORI_90];
-      pixel.s1 = code[DPL_ORI_0] - code[DPL_ORI_90];
-      pixel.s2 = code[DPL_ORI_45] - code[DPL_ORI_135];
+      const std::array<int32_t, 3> stokes = DplCal::stokes(
+          DplCal::matrix(calibration, out.tables, static_cast<uint32_t>(cx) + c.x0, static_cast<uint32_t>(cy) + c.y0),
+          code);
+      pixel.s0 = stokes[0];
+      pixel.s1 = stokes[1];
+      pixel.s2 = stokes[2];
       describe(pixel, c.floor_code);
     }
   }
@@ -625,4 +630,224 @@ bool DplModel::check(uint32_t format, const DplPixel& pixel, uint32_t observed,
   }
   set_why(why, text);
   return false;
+}
+
+// Tile statistics
+
+namespace {
+
+constexpr uint32_t kStsDolpSlack = 32;
+constexpr uint32_t kStsAolpSlack = 18;
+constexpr uint32_t kBinShift = 11;
+constexpr uint32_t kWeightShift = 8;
+
+// Add a field to the mismatch text, keeping the first six so a broken tile stays readable
+void note(std::string* why, int* notes, const char* name, unsigned long long observed,
+          unsigned long long low, unsigned long long high) {
+  if (++*notes > 6 || !why) return;
+  char text[160];
+  if (low == high)
+    std::snprintf(text, sizeof text, "%s %llu, expected %llu", name, observed, low);
+  else
+    std::snprintf(text, sizeof text, "%s %llu, expected %llu to %llu", name, observed, low, high);
+  if (!why->empty()) *why += "; ";
+  *why += text;
+}
+
+}  // namespace
+
+DplTileGrid::DplTileGrid(uint32_t wout, uint32_t hout) {
+  const uint32_t beats = (wout + 3) / 4;
+  for (uint32_t i = 0; i <= 16; i++) {
+    column[i] = i * beats / 16;
+    row[i] = i * hout / 16;
+  }
+  column_of_beat_.assign(beats, 0);
+  row_of_line_.assign(hout, 0);
+  for (uint32_t i = 0; i < 16; i++) {
+    for (uint32_t b = column[i]; b < column[i + 1]; b++) column_of_beat_[b] = static_cast<uint8_t>(i);
+    for (uint32_t y = row[i]; y < row[i + 1]; y++) row_of_line_[y] = static_cast<uint8_t>(i);
+  }
+}
+
+uint32_t DplTileGrid::tile_of(uint32_t x, uint32_t y) const {
+  return 16u * row_of_line_[y] + column_of_beat_[x / 4];
+}
+
+DplStsAccumulator::DplStsAccumulator(uint32_t wout, uint32_t hout, uint32_t threshold,
+                                     uint32_t dolp_slack, uint32_t aolp_slack)
+    : grid_(wout, hout),
+      threshold_(threshold),
+      dolp_slack_(dolp_slack),
+      aolp_slack_(aolp_slack),
+      tiles_(kDplTiles) {}
+
+void DplStsAccumulator::mark_undefined() {
+  for (DplTileExpect& tile : tiles_)
+    if (tile.pixels != 0) tile.undefined = true;
+}
+
+void DplStsAccumulator::add(uint32_t x, uint32_t y, const DplStsPixel& pixel) {
+  if (pixel.pad || pixel.floor) return;
+  DplTileExpect& tile = tiles_[grid_.tile_of(x, y)];
+  tile.pixels++;
+  tile.s0 += static_cast<uint64_t>(std::clamp(pixel.s0, 0, 65535));
+
+  // DoLP16 range and the weight and count it allows
+  const uint32_t dolp = std::min<uint32_t>(pixel.dolp, 65535);
+  const uint32_t dolp_low = dolp > dolp_slack_ ? dolp - dolp_slack_ : 0;
+  const uint32_t dolp_high = std::min<uint32_t>(65535, dolp + dolp_slack_);
+  tile.dolp_low += dolp_low;
+  tile.dolp_high += dolp_high;
+  tile.count_low += dolp_low > threshold_ ? 1 : 0;
+  tile.count_high += dolp_high > threshold_ ? 1 : 0;
+
+  // The invalid AoLP code has no bin
+  if (pixel.aolp >= DPL_AOLP16_INVALID) return;
+  const uint32_t weight_low = dolp_low >> kWeightShift;
+  const uint32_t weight_high = dolp_high >> kWeightShift;
+  tile.hist_total_low += weight_low;
+  tile.hist_total_high += weight_high;
+
+  // AoLP wraps at 180 degrees, so the slack crosses from the last bin to the first
+  const uint32_t first_bin = ((pixel.aolp + 65536 - aolp_slack_) & 0xFFFF) >> kBinShift;
+  const uint32_t last_bin = ((pixel.aolp + aolp_slack_) & 0xFFFF) >> kBinShift;
+  if (first_bin == last_bin) {
+    tile.hist_low[first_bin] += weight_low;
+    tile.hist_high[first_bin] += weight_high;
+  } else {
+    tile.hist_high[first_bin] += weight_high;
+    tile.hist_high[last_bin] += weight_high;
+  }
+}
+
+std::vector<DplTileExpect> DplStats::expect(const DplFrameOut& frame) {
+  const DplRegs& regs = frame.regs;
+  const uint32_t threshold = regs.get(DPL_STS_THRESH) & DPL_STS_THRESH_MASK;
+  DplStsAccumulator accumulator(frame.wout, frame.hout, threshold, kStsDolpSlack, kStsAolpSlack);
+  for (uint32_t y = 0; y < frame.hout; y++) {
+    for (uint32_t x = 0; x < frame.wout; x++) {
+      const DplPixel& pixel = frame.pixels[static_cast<size_t>(y) * frame.wout + x];
+      DplStsPixel codes;
+      codes.pad = pixel.pad;
+      codes.floor = pixel.floor;
+      codes.s0 = pixel.s0;
+      codes.dolp = DplModel::encode(DPL_FMT_DOLP16, pixel, regs, frame.tables);
+      codes.aolp = DplModel::encode(DPL_FMT_AOLP16, pixel, regs, frame.tables);
+      accumulator.add(x, y, codes);
+    }
+  }
+  if (!DplModel::layout_valid(regs)) accumulator.mark_undefined();
+  return accumulator.tiles();
+}
+
+std::vector<DplTileExpect> DplStats::expect_exact(uint32_t wout, uint32_t hout, uint32_t threshold,
+                                                  const std::vector<DplStsPixel>& pixels) {
+  DplStsAccumulator accumulator(wout, hout, threshold, 0, 0);
+  for (uint32_t y = 0; y < hout; y++)
+    for (uint32_t x = 0; x < wout; x++) accumulator.add(x, y, pixels[static_cast<size_t>(y) * wout + x]);
+  return accumulator.tiles();
+}
+
+bool DplStats::check(const DplTileExpect& expected, const uint32_t* observed, std::string* why) {
+  if (why) why->clear();
+  int notes = 0;
+
+  // Words without a field read 0 in every tile
+  for (uint32_t w = 0; w < kDplTileWords; w++) {
+    const bool field = w <= DPL_STS_COUNT || (w >= DPL_STS_HIST(0) && w < DPL_STS_HIST(kDplBins));
+    if (!field && observed[w] != 0) {
+      const std::string name = "unused word " + std::to_string(w);
+      note(why, &notes, name.c_str(), observed[w], 0, 0);
+    }
+  }
+  if (expected.undefined) return notes == 0;
+
+  const uint64_t s0 = (static_cast<uint64_t>(observed[DPL_STS_S0_HI]) << 32) | observed[DPL_STS_S0_LO];
+  if (s0 != expected.s0) note(why, &notes, "S0_SUM", s0, expected.s0, expected.s0);
+
+  const uint64_t dolp =
+      (static_cast<uint64_t>(observed[DPL_STS_DOLP_HI]) << 32) | observed[DPL_STS_DOLP_LO];
+  if (dolp < expected.dolp_low || dolp > expected.dolp_high)
+    note(why, &notes, "DOLP_SUM", dolp, expected.dolp_low, expected.dolp_high);
+
+  const uint32_t count = observed[DPL_STS_COUNT];
+  if (count < expected.count_low || count > expected.count_high)
+    note(why, &notes, "COUNT", count, expected.count_low, expected.count_high);
+
+  uint64_t total = 0;
+  for (uint32_t b = 0; b < kDplBins; b++) {
+    const uint32_t bin = observed[DPL_STS_HIST(b)];
+    total += bin;
+    if (bin < expected.hist_low[b] || bin > expected.hist_high[b]) {
+      const std::string name = "HIST[" + std::to_string(b) + "]";
+      note(why, &notes, name.c_str(), bin, expected.hist_low[b], expected.hist_high[b]);
+    }
+  }
+  if (total < expected.hist_total_low || total > expected.hist_total_high)
+    note(why, &notes, "HIST total", total, expected.hist_total_low, expected.hist_total_high);
+
+  if (notes > 6 && why) *why += "; and " + std::to_string(notes - 6) + " more";
+  if (notes > 0 && why) *why += " (" + std::to_string(expected.pixels) + " valid pixels)";
+  return notes == 0;
+}
+
+void DplStsControl::reset() {
+  published_ = false;
+  published_frame_ = 0;
+  overruns_ = 0;
+  frames_.clear();
+}
+
+DplStsControl::Outcome DplStsControl::step(bool release, bool frame_end, uint32_t frame_number) {
+  if (release) published_ = false;
+  if (!frame_end) return Outcome::none;
+
+  // The oldest frame without an outcome takes this one
+  for (Frame& frame : frames_) {
+    if (frame.decided) continue;
+    frame.decided = true;
+    break;
+  }
+  if (published_) {
+    overruns_++;
+    return Outcome::discarded;
+  }
+  published_ = true;
+  published_frame_ = frame_number & 0xFFFFu;
+  return Outcome::published;
+}
+
+void DplStsControl::open(uint32_t frame_number) {
+  Frame frame;
+  frame.number = frame_number & 0xFFFFu;
+  frames_.push_back(frame);
+}
+
+bool DplStsControl::done(std::string* why) {
+  for (Frame& frame : frames_) {
+    if (frame.done) continue;
+    frame.done = true;
+    return true;
+  }
+  set_why(why, "a frame finished packing, but no frame is open");
+  return false;
+}
+
+bool DplStsControl::frame_done(uint32_t* frame_number, std::string* why) {
+  if (frames_.empty()) {
+    set_why(why, "FRAME_DONE with no frame open");
+    return false;
+  }
+  const Frame frame = frames_.front();
+  if (frame_number) *frame_number = frame.number;
+  char text[160];
+  if (!frame.decided || !frame.done) {
+    std::snprintf(text, sizeof text, "FRAME_DONE of frame %u before its %s", frame.number,
+                  !frame.decided ? "statistics were published or discarded" : "packing finished");
+    set_why(why, text);
+    return false;
+  }
+  frames_.erase(frames_.begin());
+  return true;
 }

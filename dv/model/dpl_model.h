@@ -115,3 +115,114 @@ class DplModel {
   struct State;
   State* state_;
 };
+
+// Tile statistics
+
+constexpr uint32_t kDplTiles = 256;
+constexpr uint32_t kDplTileWords = 64;
+constexpr uint32_t kDplBins = 32;
+
+// One output pixel as the statistics unit receives it
+struct DplStsPixel {
+  bool pad = false;
+  bool floor = false;
+  int32_t s0 = 0;         // signed s0 code
+  uint32_t dolp = 0;      // DoLP16 code
+  uint32_t aolp = 0xFFFF; // AoLP16 code
+};
+
+// Tile boundaries: tile column i holds beats column[i] to column[i + 1] - 1, row j lines row[j] to row[j + 1] - 1
+struct DplTileGrid {
+  uint32_t column[17] = {};
+  uint32_t row[17] = {};
+  DplTileGrid(uint32_t wout, uint32_t hout);
+  uint32_t tile_of(uint32_t x, uint32_t y) const;
+
+ private:
+  std::vector<uint8_t> column_of_beat_;
+  std::vector<uint8_t> row_of_line_;
+};
+
+// Expected tile, each field as a closed range
+struct DplTileExpect {
+  uint32_t pixels = 0;
+  uint64_t s0 = 0;
+  uint64_t dolp_low = 0;
+  uint64_t dolp_high = 0;
+  uint32_t count_low = 0;
+  uint32_t count_high = 0;
+  std::array<uint32_t, kDplBins> hist_low{};
+  std::array<uint32_t, kDplBins> hist_high{};
+  uint64_t hist_total_low = 0;
+  uint64_t hist_total_high = 0;
+  bool undefined = false;  // reserved layout: only the unused words are defined
+};
+
+// Builds the expected tiles pixel by pixel, so a frame need not be held
+class DplStsAccumulator {
+ public:
+  // Slack in codes around the reference DoLP16 and AoLP16 (0 for exact codes)
+  DplStsAccumulator(uint32_t wout, uint32_t hout, uint32_t threshold, uint32_t dolp_slack,
+                    uint32_t aolp_slack);
+  void add(uint32_t x, uint32_t y, const DplStsPixel& pixel);
+  void mark_undefined();
+  const std::vector<DplTileExpect>& tiles() const { return tiles_; }
+  const DplTileGrid& grid() const { return grid_; }
+
+ private:
+  DplTileGrid grid_;
+  uint32_t threshold_;
+  uint32_t dolp_slack_;
+  uint32_t aolp_slack_;
+  std::vector<DplTileExpect> tiles_;
+};
+
+class DplStats {
+ public:
+  // Expected tiles of a reference frame, with the tolerances of the DoLP16 and AoLP16 planes
+  static std::vector<DplTileExpect> expect(const DplFrameOut& frame);
+
+  // Expected tiles of codes as driven into the unit, exact
+  static std::vector<DplTileExpect> expect_exact(uint32_t wout, uint32_t hout, uint32_t threshold,
+                                                 const std::vector<DplStsPixel>& pixels);
+
+  // Compare the 64 words of a tile; why names every field that is out of range
+  static bool check(const DplTileExpect& expected, const uint32_t* observed, std::string* why);
+};
+
+// Publish, release and overrun rules, and the order of FRAME_DONE
+class DplStsControl {
+ public:
+  enum class Outcome { none, published, discarded };
+
+  void reset();
+
+  // One cycle: the release is taken before a frame end in the same cycle
+  Outcome step(bool release, bool frame_end, uint32_t frame_number);
+
+  bool published() const { return published_; }
+  uint32_t published_frame() const { return published_frame_; }
+  uint32_t overruns() const { return overruns_; }
+
+  // A frame entered; its FRAME_DONE waits for its outcome and for done()
+  void open(uint32_t frame_number);
+
+  // The rest of the oldest frame without "done" (packing or DMA) has finished
+  bool done(std::string* why);
+
+  // Check a FRAME_DONE: the oldest open frame must have its outcome and be done
+  bool frame_done(uint32_t* frame_number, std::string* why);
+
+  size_t open_frames() const { return frames_.size(); }
+
+ private:
+  struct Frame {
+    uint32_t number = 0;
+    bool decided = false;
+    bool done = false;
+  };
+  bool published_ = false;
+  uint32_t published_frame_ = 0;
+  uint32_t overruns_ = 0;
+  std::vector<Frame> frames_;
+};

@@ -10,6 +10,7 @@
 
 #include "../../sw/dpl_regs.h"
 #include "dpl_model.h"
+#include "dpl_model_cal.h"
 
 namespace {
 
@@ -26,6 +27,10 @@ struct Description {
   uint32_t floor = 0;
   std::string pixel_file;
   bool binary = false;
+  bool has_cal = false;
+  uint32_t cal = 0;
+  std::string knot_file;
+  bool matrices = false;
 };
 
 [[noreturn]] void fail(const std::string& message) {
@@ -68,6 +73,20 @@ Description read_description(const std::string& path) {
       else if (mode == "edge") d.demosaic = DPL_FORMAT_DMS_EDGE;
       else if (mode == "super") d.demosaic = DPL_FORMAT_DMS_SUPER;
       else ok = false;
+    } else if (key == "cal") {
+      uint32_t knots_x = 0, knots_y = 0, spacing = 0, bank = 0, bypass = 0;
+      ok = static_cast<bool>(fields >> knots_x >> knots_y >> spacing >> bank >> bypass) && knots_x < 64 &&
+           knots_y < 64 && spacing < 512 && bank < 2 && bypass < 2;
+      d.has_cal = true;
+      d.cal = (knots_x << DPL_CAL_KNOTS_X_SHIFT) | (knots_y << DPL_CAL_KNOTS_Y_SHIFT) |
+              (spacing << DPL_CAL_SPACING_SHIFT) | (bank ? DPL_CAL_BANK : 0) | (bypass ? DPL_CAL_BYPASS : 0);
+    } else if (key == "knots") {
+      ok = static_cast<bool>(fields >> d.knot_file);
+      if (!d.knot_file.empty() && d.knot_file[0] != '/') d.knot_file = directory_of(path) + d.knot_file;
+    } else if (key == "matrices") {
+      int value = 0;
+      ok = static_cast<bool>(fields >> value);
+      d.matrices = value != 0;
     } else if (key == "pixels") {
       std::string kind;
       ok = static_cast<bool>(fields >> d.pixel_file >> kind) && (kind == "text" || kind == "binary");
@@ -117,7 +136,32 @@ DplRegs make_regs(const Description& d) {
   regs.set(DPL_BLACK_0_45, (d.black[0] << DPL_BLACK_LO_SHIFT) | (d.black[1] << DPL_BLACK_HI_SHIFT));
   regs.set(DPL_BLACK_90_135, (d.black[2] << DPL_BLACK_LO_SHIFT) | (d.black[3] << DPL_BLACK_HI_SHIFT));
   regs.set(DPL_POL_FLOOR, d.floor & DPL_POL_FLOOR_MASK);
+  if (d.has_cal) regs.set(DPL_CAL, d.cal);
   return regs;
+}
+
+// Knot file lines: bank kx ky and twelve coefficients
+DplTables read_knots(const Description& d) {
+  DplTables tables;
+  if (d.knot_file.empty()) return tables;
+  std::ifstream in(d.knot_file);
+  if (!in) fail("cannot open " + d.knot_file);
+  std::string line;
+  while (std::getline(in, line)) {
+    std::istringstream fields(line);
+    int bank = 0, kx = 0, ky = 0;
+    if (!(fields >> bank)) continue;
+    std::array<int16_t, 12> knot{};
+    bool ok = static_cast<bool>(fields >> kx >> ky) && bank >= 0 && bank < 2 && kx >= 0 && kx < 33 && ky >= 0 && ky < 33;
+    for (int c = 0; ok && c < 12; c++) {
+      int value = 0;
+      ok = static_cast<bool>(fields >> value) && value >= -32768 && value <= 32767;
+      knot[c] = static_cast<int16_t>(value);
+    }
+    if (!ok) fail("bad knot line '" + line + "' in " + d.knot_file);
+    tables.cal[bank][33 * ky + kx] = knot;
+  }
+  return tables;
 }
 
 }  // namespace
@@ -132,7 +176,7 @@ int main(int argc, char** argv) {
 
   // Stream the frame through the model
   DplModel model;
-  model.set_next_config(make_regs(d), DplTables());
+  model.set_next_config(make_regs(d), read_knots(d));
   model.set_enable(true);
   uint32_t beats = d.width / 4;
   for (uint32_t y = 0; y < d.height; y++) {
@@ -152,12 +196,21 @@ int main(int argc, char** argv) {
   // Write one line per output pixel
   std::FILE* out = std::fopen(argv[2], "w");
   if (!out) fail(std::string("cannot write ") + argv[2]);
-  std::fprintf(out, "# wout %u hout %u\n# x y pad sat i0 i45 i90 i135 s0 s1 s2\n", frame.wout, frame.hout);
+  std::fprintf(out, "# wout %u hout %u\n# x y pad sat i0 i45 i90 i135 s0 s1 s2%s\n", frame.wout, frame.hout,
+               d.matrices ? " m0 .. m11" : "");
+  const uint32_t step = frame.wout == frame.width ? 1 : 2;
   for (uint32_t y = 0; y < frame.hout; y++) {
     for (uint32_t x = 0; x < frame.wout; x++) {
       const DplPixel& p = frame.pixels[static_cast<size_t>(y) * frame.wout + x];
-      std::fprintf(out, "%u %u %d %d %d %d %d %d %d %d %d\n", x, y, p.pad, p.sat, p.intensity[0], p.intensity[1],
+      std::fprintf(out, "%u %u %d %d %d %d %d %d %d %d %d", x, y, p.pad, p.sat, p.intensity[0], p.intensity[1],
                    p.intensity[2], p.intensity[3], p.s0, p.s1, p.s2);
+
+      // Matrix at the pixel's sensor position, pad pixels included
+      if (d.matrices) {
+        const DplCal::Matrix m = DplCal::matrix(frame.regs, frame.tables, step * x + d.x0, step * y + d.y0);
+        for (int32_t coefficient : m) std::fprintf(out, " %d", coefficient);
+      }
+      std::fputc('\n', out);
     }
   }
   std::fclose(out);

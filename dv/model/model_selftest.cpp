@@ -7,6 +7,7 @@
 
 #include "../../sw/dpl_regs.h"
 #include "dpl_model.h"
+#include "dpl_model_cal.h"
 
 namespace {
 
@@ -635,6 +636,585 @@ void test_encoding() {
   expect(!plane_ok(DPL_FMT_AOLP16, pad, 0, reserved), "reserved layout: pad still exact");
 }
 
+// Tile statistics
+
+bool tile_ok(const DplTileExpect& tile, const std::vector<uint32_t>& words, std::string* why = nullptr) {
+  std::string text;
+  bool ok = DplStats::check(tile, words.data(), &text);
+  if (!ok && text.empty()) std::printf("  FAIL check() gave no reason\n");
+  if (why) *why = text;
+  return ok;
+}
+
+// Words that a tile would read if the unit matched the reference codes exactly
+std::vector<uint32_t> words_of(uint64_t s0, uint64_t dolp, uint32_t count, const std::vector<uint32_t>& hist) {
+  std::vector<uint32_t> words(kDplTileWords, 0);
+  words[DPL_STS_S0_LO] = static_cast<uint32_t>(s0);
+  words[DPL_STS_S0_HI] = static_cast<uint32_t>(s0 >> 32);
+  words[DPL_STS_DOLP_LO] = static_cast<uint32_t>(dolp);
+  words[DPL_STS_DOLP_HI] = static_cast<uint32_t>(dolp >> 32);
+  words[DPL_STS_COUNT] = count;
+  for (uint32_t b = 0; b < hist.size(); b++) words[DPL_STS_HIST(b)] = hist[b];
+  return words;
+}
+
+void test_tile_grid() {
+  std::printf("statistics tile grid\n");
+  DplTileGrid narrow(64, 8);
+  bool columns = true;
+  for (uint32_t i = 0; i <= 16; i++) columns &= narrow.column[i] == i;
+  expect(columns, "W = 64: one beat per tile column");
+  const uint32_t rows_8[17] = {0, 0, 1, 1, 2, 2, 3, 3, 4, 4, 5, 5, 6, 6, 7, 7, 8};
+  bool rows = true;
+  for (uint32_t j = 0; j <= 16; j++) rows &= narrow.row[j] == rows_8[j];
+  expect(rows, "H = 8: odd tile rows hold one line, even rows none");
+  expect_equal(narrow.tile_of(5, 0), 16 + 1, "pixel (5, 0) is in tile 17");
+  expect_equal(narrow.tile_of(63, 7), 255, "pixel (63, 7) is in tile 255");
+
+  DplTileGrid odd(68, 9);
+  expect(odd.column[15] == 15 && odd.column[16] == 17, "W = 68: the last tile column holds beats 15 and 16");
+  expect_equal(odd.tile_of(67, 8), 255, "pixel (67, 8) is in tile 255");
+  expect_equal(odd.tile_of(59, 4), 16 * 8 + 14, "pixel (59, 4) is in tile 142");
+
+  DplTileGrid wide(100, 9);
+  const uint32_t columns_25[17] = {0, 1, 3, 4, 6, 7, 9, 10, 12, 14, 15, 17, 18, 20, 21, 23, 25};
+  const uint32_t rows_9[17] = {0, 0, 1, 1, 2, 2, 3, 3, 4, 5, 5, 6, 6, 7, 7, 8, 9};
+  bool both = true;
+  for (uint32_t i = 0; i <= 16; i++) both &= wide.column[i] == columns_25[i] && wide.row[i] == rows_9[i];
+  expect(both, "W = 100, H = 9: tile bounds");
+
+  DplTileGrid large(5324, 300);
+  expect(large.column[1] == 83 && large.column[8] == 665 && large.column[15] == 1247 && large.column[16] == 1331,
+         "W = 5,324: tile columns at beats 83, 665 and 1,247");
+  expect(large.row[1] == 18 && large.row[15] == 281 && large.row[16] == 300, "H = 300: tile rows at lines 18 and 281");
+
+  // Half resolution of 68 x 9 is 34 x 5 in 9 beats, the last with two pixels
+  DplTileGrid half(34, 5);
+  const uint32_t columns_9[17] = {0, 0, 1, 1, 2, 2, 3, 3, 4, 5, 5, 6, 6, 7, 7, 8, 9};
+  const uint32_t rows_5[17] = {0, 0, 0, 0, 1, 1, 1, 2, 2, 2, 3, 3, 3, 4, 4, 4, 5};
+  bool half_ok = true;
+  for (uint32_t i = 0; i <= 16; i++) half_ok &= half.column[i] == columns_9[i] && half.row[i] == rows_5[i];
+  expect(half_ok, "34 x 5: tile bounds");
+  expect_equal(half.tile_of(33, 4), 255, "pixel (33, 4) is in tile 255");
+}
+
+void test_tile_sums() {
+  std::printf("statistics sums on hand-computed tiles\n");
+
+  // W = 64, H = 8 with s0 = 1000 + x + 100y, DoLP16 = 256x and AoLP16 in bin x mod 32
+  const uint32_t wout = 64;
+  const uint32_t hout = 8;
+  std::vector<DplStsPixel> pixels(wout * hout);
+  for (uint32_t y = 0; y < hout; y++)
+    for (uint32_t x = 0; x < wout; x++) {
+      DplStsPixel& p = pixels[y * wout + x];
+      p.s0 = static_cast<int32_t>(1000 + x + 100 * y);
+      p.dolp = 256 * x;
+      p.aolp = 2048 * (x % 32) + 5;
+    }
+  std::vector<DplTileExpect> tiles = DplStats::expect_exact(wout, hout, 1000, pixels);
+
+  // Tile 17 is line 0, x = 4 to 7
+  std::vector<uint32_t> hist(32, 0);
+  hist[4] = 4;
+  hist[5] = 5;
+  hist[6] = 6;
+  hist[7] = 7;
+  expect_equal(tiles[17].pixels, 4, "tile 17 holds one beat");
+  expect(tile_ok(tiles[17], words_of(4022, 5632, 4, hist)), "tile 17 by hand");
+
+  // Tile 16 is line 0, x = 0 to 3, all at or below the threshold
+  std::vector<uint32_t> low(32, 0);
+  low[1] = 1;
+  low[2] = 2;
+  low[3] = 3;
+  expect(tile_ok(tiles[16], words_of(4006, 1536, 0, low)), "tile 16 by hand, nothing above 1,000");
+
+  // Tile 255 is line 7, x = 60 to 63, bins 28 to 31
+  std::vector<uint32_t> last(32, 0);
+  for (uint32_t b = 28; b < 32; b++) last[b] = b + 32;
+  expect(tile_ok(tiles[255], words_of(7046, 62976, 4, last)), "tile 255 by hand");
+
+  // Even tile rows hold no line and read zero
+  std::vector<uint32_t> zero(kDplTileWords, 0);
+  bool empty = true;
+  for (uint32_t j = 0; j < 16; j += 2)
+    for (uint32_t i = 0; i < 16; i++) empty &= tiles[16 * j + i].pixels == 0 && tile_ok(tiles[16 * j + i], zero);
+  expect(empty, "H = 8: even tile rows are empty");
+
+  // A wrong field is named
+  std::string why;
+  std::vector<uint32_t> wrong = words_of(4022, 5632, 3, hist);
+  expect(!tile_ok(tiles[17], wrong, &why) && why.find("COUNT") != std::string::npos, "wrong COUNT is reported");
+  wrong = words_of(4022, 5632, 4, hist);
+  wrong[DPL_STS_HIST(8)] = 1;
+  expect(!tile_ok(tiles[17], wrong, &why) && why.find("HIST[8]") != std::string::npos, "stray bin is reported");
+  wrong = words_of(4022, 5632, 4, hist);
+  wrong[5] = 1;
+  expect(!tile_ok(tiles[17], wrong, &why) && why.find("unused word 5") != std::string::npos,
+         "unused word reads zero");
+  wrong = words_of(4022, 5632, 4, hist);
+  wrong[63] = 0x80000000u;
+  expect(!tile_ok(tiles[17], wrong), "last word of a tile reads zero");
+
+  // Sums carry into the high word
+  DplTileExpect big;
+  big.pixels = 70000;
+  big.s0 = 70000ull * 65535;
+  big.dolp_low = big.dolp_high = 70000ull * 65535;
+  big.count_low = big.count_high = 70000;
+  std::vector<uint32_t> big_words = words_of(big.s0, big.s0, 70000, {});
+  expect(big_words[DPL_STS_S0_HI] == 1 && tile_ok(big, big_words), "S0_SUM above 2^32 uses the high word");
+  big_words[DPL_STS_S0_HI] = 0;
+  expect(!tile_ok(big, big_words), "S0_SUM without its high word fails");
+  big_words = words_of(big.s0, big.s0, 70000, {});
+  big_words[DPL_STS_DOLP_HI] = 0;
+  expect(!tile_ok(big, big_words), "DOLP_SUM without its high word fails");
+
+  // S0 clamps to the S0 plane range
+  std::vector<DplStsPixel> bright(wout * hout);
+  for (DplStsPixel& p : bright) p.s0 = 200000;
+  bright[0].s0 = 1;
+  tiles = DplStats::expect_exact(wout, hout, 0, bright);
+  expect_equal(static_cast<long long>(tiles[16].s0), 1 + 3 * 65535, "s0 codes above 65,535 count as 65,535");
+}
+
+void test_tile_exclusions() {
+  std::printf("statistics exclusions\n");
+  const uint32_t wout = 64;
+  const uint32_t hout = 8;
+  std::vector<DplStsPixel> pixels(wout * hout);
+  for (DplStsPixel& p : pixels) {
+    p.s0 = 500;
+    p.dolp = 1000;
+    p.aolp = 100;
+  }
+
+  // Tile 17: a pad pixel, a floor pixel with its own s0, and a valid pixel with the invalid AoLP
+  DplStsPixel& pad = pixels[4];
+  pad.pad = true;
+  pad.s0 = 0;
+  pad.dolp = 0;
+  pad.aolp = DPL_AOLP16_INVALID;
+  DplStsPixel& below = pixels[5];
+  below.floor = true;
+  below.s0 = 37;
+  below.dolp = 0;
+  below.aolp = DPL_AOLP16_INVALID;
+  DplStsPixel& unbinned = pixels[6];
+  unbinned.dolp = 5000;
+  unbinned.aolp = DPL_AOLP16_INVALID;
+
+  std::vector<DplTileExpect> tiles = DplStats::expect_exact(wout, hout, 999, pixels);
+  std::vector<uint32_t> hist(32, 0);
+  hist[0] = 1000 >> 8;
+  expect_equal(tiles[17].pixels, 2, "pad and floor pixels are not counted");
+  expect(tile_ok(tiles[17], words_of(1000, 6000, 2, hist)), "invalid AoLP is summed but never binned");
+  expect_equal(tiles[17].hist_high[31], 0, "bin 31 stays empty");
+
+  // Pad columns from the crop are left out of a model frame
+  Setup setup;
+  setup.x0 = 2;
+  uint32_t value[4] = {3000, 2000, 1000, 2000};
+  setup.demosaic = DPL_FORMAT_DMS_SUPER;
+  DplFrameOut frame = run_frame(setup, scene(setup, value));
+  tiles = DplStats::expect(frame);
+  expect_equal(tiles[16 + 15].pixels, 2, "x = 62 and 63 are pad");
+  expect_equal(static_cast<long long>(tiles[16 + 15].s0), 2 * 16000, "pad pixels add no s0");
+
+  // A floor at the s0 code of every pixel empties the whole grid
+  setup.floor = 16000;
+  frame = run_frame(setup, scene(setup, value));
+  tiles = DplStats::expect(frame);
+  std::vector<uint32_t> zero(kDplTileWords, 0);
+  bool empty = true;
+  for (const DplTileExpect& tile : tiles) empty &= tile.pixels == 0 && tile_ok(tile, zero);
+  expect(empty, "pixels at the floor are left out");
+  std::vector<uint32_t> nonzero = zero;
+  nonzero[DPL_STS_S0_LO] = 16000;
+  expect(!tile_ok(tiles[17], nonzero), "an empty tile must read zero");
+}
+
+void test_tile_half_and_empty() {
+  std::printf("statistics at half resolution and with empty tiles\n");
+
+  // 64 x 8 at half resolution is 32 x 4: B = 8 and Hout = 4
+  Setup setup;
+  setup.demosaic = DPL_FORMAT_DMS_SUPER;
+  setup.half = true;
+  uint32_t value[4] = {3000, 2000, 1000, 2000};
+  DplFrameOut frame = run_frame(setup, scene(setup, value));
+  expect(frame.wout == 32 && frame.hout == 4, "64 x 8 halves to 32 x 4");
+  std::vector<DplTileExpect> tiles = DplStats::expect(frame);
+  uint32_t filled = 0;
+  uint32_t pixels = 0;
+  bool placed = true;
+  for (uint32_t t = 0; t < kDplTiles; t++) {
+    if (tiles[t].pixels == 0) continue;
+    filled++;
+    pixels += tiles[t].pixels;
+    uint32_t i = t % 16;
+    uint32_t j = t / 16;
+    placed &= i % 2 == 1 && j % 4 == 3 && tiles[t].pixels == 4;
+  }
+  expect_equal(filled, 32, "32 of 256 tiles hold pixels");
+  expect_equal(pixels, 128, "every output pixel is in a tile");
+  expect(placed, "filled tiles are odd columns of rows 3, 7, 11 and 15");
+
+  // 68 x 9 at half resolution is 34 x 5; tile 255 holds x = 32 and 33 of line 4
+  setup.width = 68;
+  setup.height = 9;
+  frame = run_frame(setup, scene(setup, value));
+  expect(frame.wout == 34 && frame.hout == 5, "68 x 9 halves to 34 x 5");
+  DplRegs regs = frame.regs;
+  regs.set(DPL_STS_THRESH, 20000);
+  frame.regs = regs;
+  tiles = DplStats::expect(frame);
+  const DplTileExpect& last = tiles[255];
+  expect_equal(last.pixels, 2, "the two-lane last beat gives tile 255 two pixels");
+
+  // s0 = 16,000, DoLP 0.5 (32,768) at AoLP 0: bins 31 and 0 are both allowed
+  std::vector<uint32_t> hist(32, 0);
+  hist[0] = 256;
+  expect(tile_ok(last, words_of(32000, 65536, 2, hist)), "tile 255 by hand");
+  hist[0] = 0;
+  hist[31] = 256;
+  expect(tile_ok(last, words_of(32000, 65536, 2, hist)), "AoLP 0 may fall into bin 31");
+  hist[31] = 255;
+  hist[0] = 0;
+  expect(tile_ok(last, words_of(32000, 65536 - 64, 2, hist)), "DoLP 32 codes low on both pixels");
+  expect(!tile_ok(last, words_of(32000, 65536 - 65, 2, hist)), "DoLP 33 codes low fails");
+  hist[31] = 128;
+  hist[0] = 0;
+  expect(!tile_ok(last, words_of(32000, 65536, 2, hist)), "a lost weight fails");
+  expect(!tile_ok(last, words_of(32001, 65536, 2, {0})), "S0_SUM is exact");
+}
+
+void test_tile_tolerance() {
+  std::printf("statistics tolerance near edges\n");
+  DplFrameOut frame;
+  frame.wout = 64;
+  frame.hout = 8;
+  frame.regs = Setup().regs();
+  frame.regs.set(DPL_STS_THRESH, 32768);
+  frame.pixels.assign(64 * 8, DplPixel{});
+  for (DplPixel& p : frame.pixels) p.pad = true;
+
+  // Pixel of s0 code 65,536 (s0 plane 65,535) with a DoLP16 code and an angle
+  const double bin_width_deg = 2048.0 / 65536.0 * 180.0;
+  auto polar = [](uint32_t dolp_code, double aolp_deg) {
+    const double magnitude = dolp_code;
+    const double theta = 2.0 * aolp_deg * 3.14159265358979323846 / 180.0;
+    DplPixel p;
+    p.s0 = 65536;
+    p.s1 = static_cast<int32_t>(std::lround(magnitude * std::cos(theta)));
+    p.s2 = static_cast<int32_t>(std::lround(magnitude * std::sin(theta)));
+    DplModel::describe(p, 0);
+    return p;
+  };
+
+  // Tile 16 holds pixels (0..3, 0): near the threshold, near a weight step, near a bin edge, far from all
+  DplPixel near_threshold = polar(32778, 4.5 * bin_width_deg);
+  DplPixel near_step = polar(25600 + 20, 0.5 * bin_width_deg);
+  DplPixel near_edge = polar(20000, 3.0 * bin_width_deg + 0.003);
+  DplPixel far = polar(40000, 8.5 * bin_width_deg);
+  frame.pixels[0] = near_threshold;
+  frame.pixels[1] = near_step;
+  frame.pixels[2] = near_edge;
+  frame.pixels[3] = far;
+  std::vector<DplTileExpect> tiles = DplStats::expect(frame);
+  const DplTileExpect& tile = tiles[16];
+  expect_equal(tile.pixels, 4, "four valid pixels");
+  expect(tile.count_low == 1 && tile.count_high == 2, "DoLP16 within 32 codes of the threshold may count");
+
+  auto code = [&](uint32_t format, const DplPixel& p) { return DplModel::encode(format, p, frame.regs, frame.tables); };
+  expect(code(DPL_FMT_AOLP16, near_edge) >= 3 * 2048 && code(DPL_FMT_AOLP16, near_edge) < 3 * 2048 + 18,
+         "near_edge lies just above the edge of bin 3");
+  expect(code(DPL_FMT_DOLP16, near_threshold) == 32778 && code(DPL_FMT_DOLP16, near_step) == 25620,
+         "DoLP16 codes of the scene");
+  expect(code(DPL_FMT_AOLP16, far) >> 11 == 8 && code(DPL_FMT_AOLP16, near_threshold) >> 11 == 4,
+         "AoLP16 bins of the scene");
+
+  // Weights: 32,778 >> 8 is 128 or 127, 25,620 >> 8 is 100 or 99, the others are fixed
+  const uint32_t edge_weight = 20000 >> 8;
+  const uint32_t far_weight = 40000 >> 8;
+  expect(tile.hist_low[2] == 0 && tile.hist_high[2] == edge_weight && tile.hist_low[3] == 0 &&
+             tile.hist_high[3] == edge_weight,
+         "AoLP16 within 18 codes of a bin edge may fall on either side");
+  expect(tile.hist_low[4] == 127 && tile.hist_high[4] == 128 && tile.hist_low[0] == 99 && tile.hist_high[0] == 100,
+         "DoLP16 within 32 codes of a multiple of 256 may weigh one less");
+  expect(tile.hist_low[8] == far_weight && tile.hist_high[8] == far_weight, "a pixel far from every edge is exact");
+  expect(tile.hist_total_low == 127 + 99 + edge_weight + far_weight &&
+             tile.hist_total_high == 128 + 100 + edge_weight + far_weight,
+         "the bins together hold every weight once");
+
+  // An observation inside every range passes, one weight moved to a third bin fails
+  std::vector<uint32_t> hist(32, 0);
+  hist[4] = 127;
+  hist[0] = 100;
+  hist[2] = edge_weight;
+  hist[8] = far_weight;
+  uint64_t dolp = 32778 + 25620 + 20000 + 40000;
+  expect(tile_ok(tile, words_of(4 * 65535, dolp + 100, 1, hist)), "observation within tolerance");
+  hist[2] = 0;
+  hist[5] = edge_weight;
+  std::string why;
+  expect(!tile_ok(tile, words_of(4 * 65535, dolp, 1, hist), &why) && why.find("HIST[5]") != std::string::npos,
+         "a weight in the wrong bin fails");
+}
+
+void test_sts_control() {
+  std::printf("statistics publish and release\n");
+  DplStsControl control;
+  std::string why;
+  control.open(1);
+  control.open(2);
+  control.open(3);
+  control.open(4);
+  uint32_t number = 0;
+  expect(!control.frame_done(&number, &why) && !why.empty(), "FRAME_DONE waits for the outcome");
+
+  expect(control.step(false, true, 1) == DplStsControl::Outcome::published, "first frame publishes");
+  expect(control.published() && control.published_frame() == 1, "bank of frame 1 is readable");
+  expect(!control.frame_done(&number, &why), "FRAME_DONE also waits for packing");
+  expect(control.done(&why), "frame 1 leaves packing");
+  expect(control.frame_done(&number, &why) && number == 1, "FRAME_DONE of frame 1");
+
+  expect(control.step(false, true, 2) == DplStsControl::Outcome::discarded, "unreleased bank discards frame 2");
+  expect(control.published_frame() == 1 && control.overruns() == 1, "frame 1 stays readable");
+  expect(control.step(true, true, 3) == DplStsControl::Outcome::published, "release and frame end together publish");
+  expect(control.published_frame() == 3, "bank of frame 3 is readable");
+  expect(control.step(true, false, 0) == DplStsControl::Outcome::none && !control.published(), "release alone");
+  expect(control.step(false, true, 4) == DplStsControl::Outcome::published, "frame 4 publishes after a release");
+
+  expect(control.done(&why) && control.done(&why) && control.done(&why), "frames 2 to 4 leave packing");
+  bool ordered = true;
+  for (uint32_t expected = 2; expected <= 4; expected++)
+    ordered &= control.frame_done(&number, &why) && number == expected;
+  expect(ordered, "FRAME_DONE in frame order, discarded frames included");
+  expect(!control.frame_done(&number, &why) && !control.done(&why), "no frame left");
+
+  control.reset();
+  expect(!control.published() && control.step(false, true, 9) == DplStsControl::Outcome::published,
+         "reset clears the published bank");
+}
+
+// Calibration grid
+
+using Knot = std::array<int16_t, 12>;
+
+Knot ideal_knot() {
+  Knot knot{};
+  const DplCal::Matrix ideal = DplCal::ideal();
+  for (int c = 0; c < 12; c++) knot[c] = static_cast<int16_t>(ideal[c]);
+  return knot;
+}
+
+// Linear knots: coefficient 0 varies along x, 6 along y, 9 along both, the rest are ideal
+Knot linear_knot(int kx, int ky) {
+  Knot knot = ideal_knot();
+  knot[0] = static_cast<int16_t>(16384 + 400 * kx);
+  knot[6] = static_cast<int16_t>(-16384 - 300 * ky);
+  knot[9] = static_cast<int16_t>(16000 + 1000 * kx - 700 * ky);
+  return knot;
+}
+
+void fill_bank(DplTables& tables, int bank, const Knot& knot) {
+  for (Knot& k : tables.cal[bank]) k = knot;
+}
+
+uint32_t cal_field(uint32_t knots_x, uint32_t knots_y, uint32_t spacing, uint32_t bank, bool bypass) {
+  return (knots_x << DPL_CAL_KNOTS_X_SHIFT) | (knots_y << DPL_CAL_KNOTS_Y_SHIFT) |
+         (spacing << DPL_CAL_SPACING_SHIFT) | (bank ? DPL_CAL_BANK : 0) | (bypass ? DPL_CAL_BYPASS : 0);
+}
+
+DplFrameOut run_cal_frame(const Setup& setup, uint32_t cal, const DplTables& tables,
+                          const std::vector<uint16_t>& raw) {
+  DplRegs regs = setup.regs();
+  regs.set(DPL_CAL, cal);
+  DplModel model;
+  model.set_next_config(regs, tables);
+  model.set_enable(true);
+  push_lines(model, raw, setup.width, 0, setup.height, true);
+  DplFrameOut frame;
+  expect(model.pop_frame(frame), "a calibrated frame is produced");
+  return frame;
+}
+
+// Scrambled 12-bit scene, so every pixel has its own codes
+std::vector<uint16_t> scrambled_scene(const Setup& setup) {
+  std::vector<uint16_t> raw(setup.width * setup.height);
+  for (uint32_t y = 0; y < setup.height; y++)
+    for (uint32_t x = 0; x < setup.width; x++)
+      raw[y * setup.width + x] = static_cast<uint16_t>(((x * 2654435761u) ^ (y * 40503u + 977u)) >> 9 & 0xFFF);
+  return raw;
+}
+
+// Count pixels whose Stokes codes are not the ideal sums of their intensities
+int ideal_mismatches(const DplFrameOut& frame) {
+  int wrong = 0;
+  for (const DplPixel& p : frame.pixels) {
+    const std::array<int32_t, 4>& i = p.intensity;
+    const bool ok = p.pad ? (p.s0 == 0 && p.s1 == 0 && p.s2 == 0)
+                          : (p.s0 == i[0] + i[2] && p.s1 == i[0] - i[2] && p.s2 == i[1] - i[3]);
+    wrong += ok ? 0 : 1;
+  }
+  return wrong;
+}
+
+void test_cal_range() {
+  std::printf("calibration fields and reciprocal\n");
+  DplRegs regs = DplRegs::reset_values();
+  DplCalSetup reset = DplCalSetup::from_regs(regs);
+  expect(reset.bypass && reset.bank == 0 && reset.knots_x == 2 && reset.knots_y == 2 && reset.spacing == 256,
+         "reset CAL is bypass, bank 0, 2 x 2 knots, spacing 256");
+
+  regs.set(DPL_CAL, cal_field(0, 63, 20, 1, false));
+  DplCalSetup low = DplCalSetup::from_regs(regs);
+  expect(!low.bypass && low.bank == 1 && low.knots_x == 2 && low.knots_y == 33 && low.spacing == 32,
+         "fields below and above their range act as the range's ends");
+  regs.set(DPL_CAL, cal_field(1, 34, 511, 0, false));
+  DplCalSetup high = DplCalSetup::from_regs(regs);
+  expect(high.knots_x == 2 && high.knots_y == 33 && high.spacing == 256, "spacing 511 acts as 256");
+
+  // Reciprocal of the spacing, worked from its formula
+  expect_equal(DplCal::reciprocal(32), 65536, "reciprocal of 32");
+  expect_equal(DplCal::reciprocal(40), 52429, "reciprocal of 40");
+  expect_equal(DplCal::reciprocal(256), 8192, "reciprocal of 256");
+  expect_equal(DplCal::reciprocal(255), 8224, "reciprocal of 255");
+}
+
+void test_cal_ideal() {
+  std::printf("calibration with ideal knots and bypass\n");
+  const DplCal::Matrix ideal = DplCal::ideal();
+  Knot garbage{};
+  for (int c = 0; c < 12; c++) garbage[c] = static_cast<int16_t>(c % 2 ? -29000 + 911 * c : 31000 - 1307 * c);
+
+  // Flat ideal grid in bank 0, garbage in bank 1
+  DplTables tables;
+  fill_bank(tables, 0, ideal_knot());
+  fill_bank(tables, 1, garbage);
+
+  for (uint32_t spacing : {32u, 77u, 256u}) {
+    DplCalSetup setup;
+    setup.bypass = false;
+    setup.knots_x = spacing == 77 ? 3 : 33;
+    setup.knots_y = spacing == 77 ? 2 : 33;
+    setup.spacing = spacing;
+    int wrong = 0;
+    for (uint32_t sy = 0; sy < 600; sy += 7)
+      for (uint32_t sx = 0; sx < 5376; sx += 13) wrong += DplCal::matrix(setup, tables, sx, sy) == ideal ? 0 : 1;
+    expect_equal(wrong, 0, "flat ideal grid at spacing " + std::to_string(spacing) + " gives the ideal matrix");
+  }
+
+  const uint32_t modes[][2] = {{DPL_FORMAT_DMS_BILINEAR, 0}, {DPL_FORMAT_DMS_SUPER, 0}, {DPL_FORMAT_DMS_SUPER, 1}};
+  for (const auto& mode : modes) {
+    Setup setup;
+    setup.width = 128;
+    setup.height = 80;
+    setup.x0 = 5;
+    setup.y0 = 3;
+    setup.demosaic = mode[0];
+    setup.half = mode[1] != 0;
+    const std::vector<uint16_t> raw = scrambled_scene(setup);
+    const std::string label = std::string(setup.half ? "half" : "full") + " resolution, demosaic " +
+                              std::to_string(mode[0]);
+
+    // Grid ends inside the frame, so the last cells and the positions past them are used too
+    DplFrameOut flat = run_cal_frame(setup, cal_field(3, 2, 33, 0, false), tables, raw);
+    expect_equal(ideal_mismatches(flat), 0, label + ": flat ideal grid in bank 0 gives the ideal Stokes codes");
+
+    DplFrameOut bypass = run_cal_frame(setup, cal_field(33, 33, 32, 1, true), tables, raw);
+    expect_equal(ideal_mismatches(bypass), 0, label + ": bypass over a garbage bank gives the ideal Stokes codes");
+
+    DplFrameOut wrong_bank = run_cal_frame(setup, cal_field(3, 2, 33, 1, false), tables, raw);
+    expect(ideal_mismatches(wrong_bank) > 0, label + ": the garbage bank 1 is used when CAL selects it");
+  }
+}
+
+void test_cal_linear() {
+  std::printf("calibration with linear knots\n");
+
+  // Linear grid of 4 x 3 knots at spacing 40 in bank 1; every other knot of both banks is garbage
+  Knot garbage{};
+  garbage.fill(12345);
+  DplTables tables;
+  fill_bank(tables, 0, garbage);
+  fill_bank(tables, 1, garbage);
+  for (int ky = 0; ky < 3; ky++)
+    for (int kx = 0; kx < 4; kx++) tables.cal[1][33 * ky + kx] = linear_knot(kx, ky);
+  const uint32_t cal = cal_field(4, 3, 40, 1, false);
+
+  // Worked by hand from the grid steps with R = 52429 and intensity codes 6000, 4000, 2000, 4000
+  struct Point {
+    uint32_t x, y;
+    uint32_t sx, sy;
+    int32_t m0, m6, m9;
+    int32_t s0, s1, s2;
+    const char* what;
+  };
+  const Point full[] = {
+      {36, 20, 39, 21, 16774, -16541, 16608, 8143, 3981, 55, "lane 0, last pixel before knot column 1"},
+      {37, 20, 40, 21, 16784, -16541, 16633, 8146, 3981, 61, "lane 1, on knot column 1"},
+      {38, 20, 41, 21, 16794, -16541, 16658, 8150, 3981, 67, "lane 2, one past knot column 1"},
+      {100, 50, 103, 51, 17414, -16766, 17683, 8377, 3953, 317, "inside cell (2, 1)"},
+      {130, 90, 133, 91, 17584, -16984, 17600, 8439, 3927, 297, "past the last knot column and row"},
+      {2, 84, 5, 85, 16434, -16984, 14725, 8018, 3927, -405, "past the last knot row, negative s2"},
+      {2, 2, 5, 3, 16434, -16406, 16073, 8018, 3997, -76, "where the rounding term of the row step counts"},
+  };
+  const Point half[] = {
+      {18, 10, 39, 21, 16774, -16541, 16608, 8143, 3981, 55, "block at sensor (39, 21)"},
+      {19, 10, 41, 21, 16794, -16541, 16658, 8150, 3981, 67, "block at sensor (41, 21)"},
+      {60, 30, 123, 61, 17584, -16841, 17933, 8439, 3944, 378, "past the last knot column"},
+      {50, 45, 103, 91, 17414, -16984, 17175, 8377, 3927, 193, "past the last knot row"},
+  };
+
+  Setup setup;
+  setup.width = 160;
+  setup.height = 96;
+  setup.x0 = 3;
+  setup.y0 = 1;
+  const uint32_t value[4] = {1500, 1000, 500, 1000};
+  const DplCal::Matrix ideal = DplCal::ideal();
+
+  for (bool half_resolution : {false, true}) {
+    setup.demosaic = half_resolution ? DPL_FORMAT_DMS_SUPER : DPL_FORMAT_DMS_BILINEAR;
+    setup.half = half_resolution;
+    DplRegs regs = setup.regs();
+    regs.set(DPL_CAL, cal);
+    DplFrameOut frame = run_cal_frame(setup, cal, tables, scene(setup, value));
+
+    const std::vector<Point> points = half_resolution ? std::vector<Point>(std::begin(half), std::end(half))
+                                                      : std::vector<Point>(std::begin(full), std::end(full));
+    for (const Point& point : points) {
+      const std::string label = std::string(half_resolution ? "half" : "full") + " (" + std::to_string(point.x) +
+                                "," + std::to_string(point.y) + ") " + point.what;
+
+      // Matrix at the sensor position
+      const DplCal::Matrix m = DplCal::matrix(regs, tables, point.sx, point.sy);
+      expect_equal(m[0], point.m0, label + " M[0]");
+      expect_equal(m[6], point.m6, label + " M[6]");
+      expect_equal(m[9], point.m9, label + " M[9]");
+      int others = 0;
+      for (int c = 0; c < 12; c++)
+        if (c != 0 && c != 6 && c != 9 && m[c] != ideal[c]) others++;
+      expect_equal(others, 0, label + " flat coefficients stay ideal");
+
+      // Stokes codes of the output pixel
+      const DplPixel& p = at(frame, point.x, point.y);
+      expect(pixel_is(p, 6000, 4000, 2000, 4000), label + " intensity codes");
+      expect_equal(p.s0, point.s0, label + " s0");
+      expect_equal(p.s1, point.s1, label + " s1");
+      expect_equal(p.s2, point.s2, label + " s2");
+    }
+
+    // Pad pixels stay zero under a grid
+    const DplPixel& pad = at(frame, frame.wout - 1, frame.hout - 1);
+    expect(pad.pad && pad.s0 == 0 && pad.s1 == 0 && pad.s2 == 0,
+           std::string(half_resolution ? "half" : "full") + " pad pixel gives zero Stokes codes");
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -643,6 +1223,15 @@ int main() {
   test_roi();
   test_geometry();
   test_encoding();
+  test_tile_grid();
+  test_tile_sums();
+  test_tile_exclusions();
+  test_tile_half_and_empty();
+  test_tile_tolerance();
+  test_sts_control();
+  test_cal_range();
+  test_cal_ideal();
+  test_cal_linear();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 && passed > 0 ? 0 : 1;
 }
