@@ -4,7 +4,7 @@ module dpl_dms_lbuf #(
     parameter LANES    = 4,
     parameter CELL_W   = 14,
     parameter LB_ROWS  = 4,
-    parameter WIN_ROWS = 3,
+    parameter WIN_ROWS = 5,
     parameter WIN_COLS = 8,
     parameter DEPTH    = 672,
     parameter ADDR_W   = 10
@@ -21,28 +21,24 @@ module dpl_dms_lbuf #(
     output wire [WIN_ROWS*WIN_COLS*CELL_W-1:0] m_window
 );
 
+  // The window takes the input row and every stored row, so WIN_ROWS is LB_ROWS + 1
   localparam BEAT_W = LANES * CELL_W;
   localparam WORD_W = 2 * LB_ROWS * BEAT_W;
-  localparam KEEP_ROWS = LB_ROWS - 1;
-  localparam TAIL_ROWS = WIN_ROWS - 1;
   localparam SIDE = (WIN_COLS - LANES) / 2;
   localparam SIDE_W = SIDE * CELL_W;
 
-  // The fourth row of a read only feeds the edge window
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [          WORD_W-1:0] rdata;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [          WORD_W-1:0] wdata;
-  wire [  LB_ROWS*BEAT_W-1:0] column;
+  wire [         WORD_W-1:0] rdata;
+  wire [         WORD_W-1:0] wdata;
+  wire [WIN_ROWS*BEAT_W-1:0] column;
 
-  reg                         rd_pend_reg;
-  reg  [KEEP_ROWS*BEAT_W-1:0] even_reg;
-  reg  [KEEP_ROWS*BEAT_W-1:0] odd_reg;
-  reg  [KEEP_ROWS*BEAT_W-1:0] odd_hold_reg;
-  reg  [TAIL_ROWS*BEAT_W-1:0] tail_reg;
-  reg  [  LB_ROWS*BEAT_W-1:0] col_new_reg;
-  reg  [ WIN_ROWS*BEAT_W-1:0] col_mid_reg;
-  reg  [ WIN_ROWS*SIDE_W-1:0] col_old_reg;
+  reg                        rd_pend_reg;
+  reg  [ LB_ROWS*BEAT_W-1:0] even_reg;
+  reg  [ LB_ROWS*BEAT_W-1:0] odd_reg;
+  reg  [ LB_ROWS*BEAT_W-1:0] odd_hold_reg;
+  reg  [ LB_ROWS*BEAT_W-1:0] tail_reg;
+  reg  [WIN_ROWS*BEAT_W-1:0] col_new_reg;
+  reg  [WIN_ROWS*BEAT_W-1:0] col_mid_reg;
+  reg  [WIN_ROWS*SIDE_W-1:0] col_old_reg;
 
   // Line buffer rows stacked in one word, two beats to a word
   dpl_sram_sp #(
@@ -59,7 +55,7 @@ module dpl_dms_lbuf #(
   );
 
   // Write back the finished pair with every row moved down one
-  assign wdata = {column, col_new_reg};
+  assign wdata = {column[0+:LB_ROWS*BEAT_W], col_new_reg[0+:LB_ROWS*BEAT_W]};
 
   // Capture the prefetched pair
   always @(posedge aclk) begin
@@ -72,8 +68,8 @@ module dpl_dms_lbuf #(
 
   always @(posedge aclk) begin
     if (rd_pend_reg) begin
-      even_reg <= rdata[0+:KEEP_ROWS*BEAT_W];
-      odd_reg  <= rdata[LB_ROWS*BEAT_W+:KEEP_ROWS*BEAT_W];
+      even_reg <= rdata[0+:LB_ROWS*BEAT_W];
+      odd_reg  <= rdata[LB_ROWS*BEAT_W+:LB_ROWS*BEAT_W];
     end
   end
 
@@ -86,14 +82,12 @@ module dpl_dms_lbuf #(
 
   // Form the column: the new row above the stored rows
   assign column[0+:BEAT_W] = s_cells;
-  assign column[BEAT_W+:KEEP_ROWS*BEAT_W] =
-      s_tail ? {{(KEEP_ROWS - TAIL_ROWS) * BEAT_W{1'b0}}, tail_reg} :
-      s_even ? even_reg : odd_hold_reg;
+  assign column[BEAT_W+:LB_ROWS*BEAT_W] = s_tail ? tail_reg : s_even ? even_reg : odd_hold_reg;
 
   // Keep the odd last beat of a line in flops
   always @(posedge aclk) begin
     if (s_valid && s_tail) begin
-      tail_reg <= {tail_reg[0+:(TAIL_ROWS-1)*BEAT_W], s_cells};
+      tail_reg <= {tail_reg[0+:(LB_ROWS-1)*BEAT_W], s_cells};
     end
   end
 
@@ -102,7 +96,7 @@ module dpl_dms_lbuf #(
     integer r;
     if (s_valid) begin
       col_new_reg <= column;
-      col_mid_reg <= col_new_reg[0+:WIN_ROWS*BEAT_W];
+      col_mid_reg <= col_new_reg;
       for (r = 0; r < WIN_ROWS; r = r + 1) begin
         col_old_reg[r*SIDE_W+:SIDE_W] <= col_mid_reg[r*BEAT_W+BEAT_W-SIDE_W+:SIDE_W];
       end

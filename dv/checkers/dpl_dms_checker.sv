@@ -176,7 +176,7 @@ module dpl_dms_checker (
     a_own_exact :
     assert property (@(posedge aclk) disable iff (!aresetn)
         (m_valid && !half && !m_pad[lane]) |->
-        (m_int[lane*PIXEL_W+INT_W*own_orientation[line_count_reg[0]][lane%2]+:2] == 2'b00));
+        (m_int[lane*PIXEL_W+INT_W*int'(own_orientation[line_count_reg[0]][lane%2])+:2] == 2'b00));
     a_super_exact :
     assert property (@(posedge aclk) disable iff (!aresetn)
         (m_valid && super_mode && m_mask[lane]) |->
