@@ -86,9 +86,10 @@ Reset and enable
 
 ``aresetn`` resets every register, counter, queue and pointer of the block.
 While it is low, ``s_axis_video_tready``, ``s_axil_awready``,
-``s_axil_wready`` and ``s_axil_arready`` are low, ``s_axil_bvalid``,
-``s_axil_rvalid``, ``m_axi_awvalid`` and ``m_axi_wvalid`` are low, and ``irq`` is
-low. In the first cycle after ``aresetn`` rises, every port can take a
+``s_axil_wready`` and ``s_axil_arready`` are low, so no port accepts a
+transfer. From the first rising edge of ``aclk`` with ``aresetn`` low,
+``s_axil_bvalid``, ``s_axil_rvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``
+and ``irq`` are low too (they come from registers). In the first cycle after ``aresetn`` rises, every port can take a
 transfer, and a register access in that cycle sees the reset values.
 
 ``aresetn`` is the reset of all three interfaces, as AXI requires, so the
@@ -248,7 +249,73 @@ corners. The sum is exact, so the result is I_k scaled by four. The
 saturation flag of the pixel is the OR of the saturation flags of the nine
 window pixels.
 
-**Edge** (``DMS`` = 1) is not built yet. The block then uses bilinear.
+**Edge** (``DMS`` = 1) estimates each missing orientation from its
+difference to the pixel's own orientation, in the Hamilton–Adams manner,
+over the 5×5 neighborhood of the pixel. Here P(i, j) is the conditioned
+value of the mirrored neighbor at column offset i and row offset j (each
+−2 to 2), so P(0, 0) is the pixel itself. The parity of (i, j) gives the
+orientation of a neighbor: the pixel's own orientation at even i and even
+j, its horizontal neighbor h at odd i and even j, its vertical neighbor v
+at even i and odd j, and its diagonal d at odd i and odd j. The mirror rule
+above applies to every offset, and a neighbor without a pixel (n = 1) is
+zero with no flags.
+
+The horizontal and vertical gradients are
+
+* ``GH = |P(−1, 0) − P(1, 0)| + |2·P(0, 0) − P(−2, 0) − P(2, 0)|``
+* ``GV = |P(0, −1) − P(0, 1)| + |2·P(0, 0) − P(0, −2) − P(0, 2)|``
+
+With R the ``DMS_RATIO`` field (unsigned 4.4, so 24 stands for 1.5), the
+pixel falls back to bilinear when ``16·max(GH, GV) ≤ R·min(GH, GV)``, which
+is tested exactly in integers. Its four codes are then those of bilinear
+mode. Note that two zero gradients always fall back, and that for R < 16
+nothing else does. Otherwise the direction is horizontal when GH ≤ GV and
+vertical when GH > GV.
+
+The own orientation's code is ``4·P(0, 0)``. The h and v orientations share
+samples with the own orientation only along the pixel's row and column, so
+their differences to it are always interpolated there:
+
+* ``E_h = 2·(P(−1, 0) + P(1, 0)) + 2·P(0, 0) − P(−2, 0) − P(2, 0)``
+* ``E_v = 2·(P(0, −1) + P(0, 1)) + 2·P(0, 0) − P(0, −2) − P(0, 2)``
+
+Both are exact, in units of the 12.2 code. The direction decides how d is
+reached. In the horizontal direction, the difference between d and v is
+interpolated along rows −1 and +1, where v is sampled at column 0, and
+added to E_v. In the vertical direction, the difference between d and h is
+interpolated along columns −1 and +1 and added to E_h. With
+
+* ``D = P(−1, −1) + P(1, −1) + P(−1, 1) + P(1, 1)``
+* ``Q_v = P(−2, −1) + 2·P(0, −1) + P(2, −1) + P(−2, 1) + 2·P(0, 1) + P(2, 1)``
+* ``Q_h = P(−1, −2) + 2·P(−1, 0) + P(−1, 2) + P(1, −2) + 2·P(1, 0) + P(1, 2)``
+
+the diagonal estimate is
+
+* ``E_d = E_v + ⌊(2·D − Q_v + 1) / 2⌋`` in the horizontal direction;
+* ``E_d = E_h + ⌊(2·D − Q_h + 1) / 2⌋`` in the vertical direction.
+
+The term (2·D − Q)/2 carries one fraction bit more than a 12.2 code, and
+the floor after adding 1 rounds its halves up, towards plus infinity. Every
+other step is exact. The codes of h, v and d are E_h, E_v and E_d, each
+clamped to 0 … 16,383.
+
+The saturation flag is the OR of the saturation flags of the window
+positions that the result used:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Positions (i, j)
+   * - bilinear fall-back
+     - the 3×3 block (i and j from −1 to 1), and (±2, 0) and (0, ±2)
+   * - horizontal
+     - rows −1, 0 and +1 at every column, and (0, ±2)
+   * - vertical
+     - columns −1, 0 and +1 at every row, and (±2, 0)
+
+Each set holds the pixels of both gradients. The corners (±2, ±2) are never
+used.
 
 **Superpixel** (``DMS`` = 2) takes the four values of the pixel's 2×2 block
 without interpolation. The blocks are aligned to even output coordinates:
@@ -281,8 +348,81 @@ pipeline paper (section "DRM", equation 10):
 * s1 = I0 − I90
 * s2 = I45 − I135
 
-computed exactly on the 12.2 codes. The calibration grid is not built yet,
-so the block always uses the ideal matrix, whatever ``CAL.BYPASS`` says.
+computed exactly on the 12.2 codes. With ``CAL.BYPASS`` = 0 each pixel
+takes its own matrix from the calibration grid below.
+
+Calibration grid
+----------------
+
+The calibration grid gives every pixel its own 3×4 analysis matrix M, so
+that s0, s1 and s2 correct for the sensor's polarizer response. M is
+interpolated bilinearly between knots placed on a square grid in sensor
+coordinates. Each knot holds twelve signed Q2.14 coefficients, coefficient
+c = 4r + i standing in row r (s0, s1, s2) and column i (I0, I45, I90, I135)
+of the matrix.
+
+``CAL`` sets up the grid of the bank that ``CAL.BANK`` selects:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Range
+     - Meaning
+   * - ``KNOTS_X``, ``KNOTS_Y``
+     - 2 to 33
+     - knots in each direction (KX, KY)
+   * - ``SPACING``
+     - 32 to 256
+     - distance S between knots, in sensor pixels
+   * - ``BANK``
+     - 0, 1
+     - bank that the frame reads
+   * - ``BYPASS``
+     - 0, 1
+     - 1 uses the ideal matrix for every pixel
+
+Knot (kx, ky) sits at sensor position (kx·S, ky·S). A field value below its
+range acts as the lowest value and one above it as the highest. You must
+write every knot with kx < KX and ky < KY of the bank before a frame uses
+it. Other knots are not used. Beyond the last knot column or row, a pixel
+takes the values of that column or row, so the grid need not cover the
+whole sensor.
+
+Output pixel (x, y) is evaluated at sensor position (sx, sy) = (x + x0,
+y + y0), and at half resolution at (2x + x0, 2y + y0), the top-left pixel
+of its block. In the steps below ``⌊·⌋`` rounds towards minus infinity,
+``K[c](kx, ky)`` is coefficient c of a knot, and every product is exact:
+
+1. Reciprocal of the spacing, 2^21 / S rounded to nearest:
+   ``R = ⌊(2^22 + S) / (2·S)⌋``.
+2. Row of the pixel: ``cy = min(⌊sy / S⌋, KY − 1)`` and
+   ``cy' = min(cy + 1, KY − 1)``. The offset is ``t = sy − cy·S`` when
+   cy < KY − 1, and t = 0 otherwise. The vertical fraction is
+   ``fy = ⌊(t·R + 32) / 64⌋``.
+3. Knot column k interpolated to the row:
+   ``V[c](k) = ⌊((K[c](k, cy') − K[c](k, cy))·fy + 2^15·K[c](k, cy) + 2^14 + 2^12) / 2^13⌋``.
+4. Column of the pixel: ``cx = min(⌊sx / S⌋, KX − 1)``. The offset is
+   ``j = sx − cx·S`` when cx < KX − 1, and j = 0 otherwise.
+5. Slope along the line: ``D[c] = ⌊(V[c](cx + 1) − V[c](cx))·R / 2^13⌋``
+   when cx < KX − 1, and D[c] = 0 otherwise.
+6. Coefficient: ``M[c] = ⌊(2^8·V[c](cx) + j·D[c]) / 2^10⌋``.
+
+The term 2^14 in step 3 is a bias of half a coefficient step, which makes
+the floor of step 6 round to nearest. M[c] always lies between −32,768 and
+32,767. The Stokes codes are then
+
+``s_r = ⌊(M[4r]·code_0 + M[4r+1]·code_45 + M[4r+2]·code_90 + M[4r+3]·code_135 + 2^13) / 2^14⌋``
+
+for r = 0, 1, 2, where code_k are the 12.2 intensity codes from the
+demosaic. The sum stays below 2^31 in magnitude, so every s_r fits its
+19-bit code and never saturates. Pad pixels give 0.
+
+With ``BYPASS`` = 1 every knot reads as the ideal matrix (16,384 for +1 and
+−16,384 for −1), and the steps above return exactly that matrix. Compared
+with exact bilinear interpolation of the knots, M[c] is within two codes
+wherever neighboring knots differ by less than 4,096 codes, and within ten
+codes for any knots.
 
 Polarization descriptors
 ------------------------
@@ -319,7 +459,7 @@ A pixel is below the floor when its s0 code is at or below ``POL_FLOOR``
 has DoLP 0 and AoLP invalid, and its floor flag is set. Its Stokes planes
 carry their values. If DoLP exceeds 1, it is clamped to 1 (DoLP16 65,535,
 DoLP8 255) and the clamp flag is set. Near DoLP = 1 the clamp flag may
-differ from the exact value where |DoLP − 1| < 2⁻¹¹.
+differ from the exact value where ``|DoLP − 1| < 2⁻¹¹``.
 
 Accuracy: wherever s0 is above the floor and √(s1² + s2²) is at least 16
 LSBs of the Stokes codes (4.0 in value), DoLP16 is within 2⁻¹¹ (32 codes) and
@@ -380,7 +520,7 @@ slots can take one format.
        bits 27:24 the flags (saturated, DoLP clamped, below floor, pad), bits 31:28 zero
 
 Codes 9 to 15 are reserved and act as off. Multi-byte pixels are little
-endian. The RGB plane is not built yet and acts as off.
+endian.
 
 Line y of the frame written into ring slot k of a plane starts at byte
 address A = BASE + k × PITCH + y × STRIDE. Its Wout pixels are packed with
@@ -394,6 +534,33 @@ frames apart.
 Frames are numbered from 1 after reset, modulo 65,536. Frame n is written
 into ring slot (n − 1) mod 3, so the slot advances by one for every frame,
 including frames with no plane enabled and aborted frames.
+
+Color map
+---------
+
+The RGB plane shows the polarization in the HSV color space, as in the
+Stokes imaging pipeline paper (section "Visualization application",
+equation 6): AoLP gives the hue, DoLP the saturation and s0 the value. For a
+valid pixel, with the pixel's own DoLP16 and AoLP16 codes:
+
+* H = 2 × AoLP16 × 180° / 65,536, so a full turn of hue is 180° of AoLP.
+* S = min(1, DoLP16 / 65,536 × GAIN / 16), with ``MAP.GAIN``.
+* V = tone[i] / 255, where i = min(255, s0 code >> ``MAP.SHIFT``) for a
+  positive s0 code and 0 otherwise, and tone is the bank of the tone table
+  that ``MAP.TONE_BANK`` selects.
+
+The color is the usual hexcone conversion. With C = V·S, H' = H / 60°,
+``X = C·(1 − |(H' mod 2) − 1|)`` and m = V − C, the pair (R', G', B') is (C, X, 0),
+(X, C, 0), (0, C, X), (0, X, C), (X, 0, C) or (C, 0, X) for H' in [0, 1),
+[1, 2) and so on up to [5, 6), and each channel is round(255 × (R' + m)).
+
+A pixel below the floor has S = 0 and shows the gray of its value. A pad
+pixel is 0. The flag byte (bits 27:24) holds the saturation, clamp, floor
+and pad flags of every pixel.
+
+Each channel of a valid pixel is within 2 + ⌈GAIN / 64⌉ codes of the
+double-precision result computed from the reference DoLP and AoLP of the
+pixel, which covers the tolerance of the DoLP16 code. The flag byte is exact.
 
 Write bursts
 ------------
@@ -455,6 +622,57 @@ field, and commit. Table windows are write-only and read as 0.
   I135) of the knot's matrix, in signed Q2.14. Words 0 to 4 are staged, and
   writing word 5 stores the whole knot.
 * Tone table: entry i at ``TONE_WIN + 4i``, in bits 7:0.
+
+Tile statistics
+---------------
+
+The statistics unit divides the output image into 16 × 16 tiles and sums
+four figures over the valid pixels of each tile. A valid pixel is neither a
+pad pixel nor below the floor. With B = ⌈Wout/4⌉ beats in an output line,
+tile column i holds the beats floor(i·B/16) to floor((i+1)·B/16) − 1, and
+tile row j holds the lines floor(j·Hout/16) to floor((j+1)·Hout/16) − 1, so
+all four pixels of a beat fall in one tile. When B or Hout is below 16, some
+tiles hold no pixels and read as zero. Tile t = 16j + i.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Name
+     - Content
+   * - 0, 1
+     - ``S0_SUM``
+     - sum of the S0 plane codes (s0 code clamped to 0 … 65,535), low and high word
+   * - 2, 3
+     - ``DOLP_SUM``
+     - sum of the DoLP16 codes, low and high word
+   * - 4
+     - ``COUNT``
+     - number of pixels whose DoLP16 code is above ``STS_THRESH``
+   * - 8 to 39
+     - ``HIST``
+     - bin b holds the sum of (DoLP16 >> 8) over the pixels whose AoLP16 code >> 11 is b
+
+The word of tile t is read at ``STS_WIN + 256t + 4w``. Other words read 0.
+The sums cannot overflow at the largest frame (5,376 × 8,192).
+
+The unit accumulates into one of two banks. When a frame's last pixel has
+been accumulated, its bank is published if no bank is published at that
+time: ``STS_INFO`` then shows the frame number with ``PUBLISHED`` set, and
+the window reads that bank. If a bank is still published, the new frame's
+statistics are discarded and ``STATUS.STS_OVERRUN`` is set. Writing 1 to
+``STS_RELEASE`` clears ``PUBLISHED``, which lets the next frame publish. A
+release and a frame end in the same cycle are taken in that order, so the
+frame publishes. While no bank is published, the window reads 0. The
+pipeline never waits for firmware. ``FRAME_DONE`` of a frame is raised only
+after its statistics were published or discarded.
+
+Because DoLP16 and AoLP16 carry the tolerances of their planes, the
+statistics do too. ``S0_SUM`` is exact. ``DOLP_SUM`` is within 32 codes per
+valid pixel of the sum of the reference codes. ``COUNT`` and ``HIST`` are
+exact except for pixels whose reference DoLP16 lies within 32 codes of the
+threshold or of a multiple of 256, or whose reference AoLP16 lies within 18
+codes of a bin edge.
 
 Registers
 ---------
@@ -653,7 +871,7 @@ response is ``OKAY``. Byte strobes are honored on RW registers.
      - ``STS_WIN``
      - RO
      - 
-     - 256 tiles of 64 words (not built yet, reads 0)
+     - 256 tiles of 64 words
 
 ``LAYOUT`` holds the orientation codes (0: 0°, 1: 45°, 2: 90°, 3: 135°) of the
 sensor's 2×2 cell: bits 5:4 for (row 0, column 0), 7:6 for (0, 1), 9:8 for
