@@ -20,4 +20,4 @@ synth:
 	gatesyn tools/synth.tcl $(CURDIR) $(CURDIR)/$(SYN_OUT) > $(SYN_OUT)/synth.log 2>&1 \
 	  || { tail -30 $(SYN_OUT)/synth.log; exit 1; }
 	@echo "synth: reports in $(SYN_OUT)"
-	sh scripts/synth_summary.sh $(SYN_OUT)
+	sh tools/synth_summary.sh $(SYN_OUT)

@@ -45,4 +45,5 @@ write_netlist $out/dpl_top.v
 report_results > $out/results.txt
 report_cell_usage > $out/cells.txt
 report_checks -path_count 20 > $out/paths.txt
+report_estimate -path_count 4 > $out/estimate.txt
 report_memories > $out/memories.txt
