@@ -8,10 +8,7 @@ module dpl_map (
 
     // Active set
     input wire [`DPL_SLOTS*`DPL_FMT_W-1:0] act_plane_fmt,
-    // The color map that takes the gain and floor flags is not built yet
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [                      7:0] act_map_gain,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire [                      3:0] act_map_shift,
     input wire                             act_map_tone_bank,
 
@@ -35,9 +32,7 @@ module dpl_map (
     input wire [            `DPL_LANES-1:0] s_sat,
     input wire [            `DPL_LANES-1:0] s_pad,
     input wire [            `DPL_LANES-1:0] s_clamp,
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [            `DPL_LANES-1:0] s_floor,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Frame retired
     output reg        frame_end,
@@ -58,28 +53,56 @@ module dpl_map (
   localparam DOLP_W = `DPL_DOLP_W;
   localparam AOLP_W = `DPL_AOLP_W;
 
+  // The color map takes three cycles more than the other encodings
+  localparam ALIGN = 3;
+  localparam CODES_W = LANES * (5 * 16 + 2 * 8);
+  localparam CTRL_W = 3 + 3 * 3;
+
   // Encoded beat
-  reg                 beat_valid_reg;
-  reg                 beat_sof_reg;
-  reg                 beat_eol_reg;
-  reg                 beat_eof_reg;
-  reg  [         2:0] beat_pixels_reg;
-  reg  [         2:0] beat_sat_reg;
-  reg  [         2:0] beat_clamp_reg;
-  wire [16*LANES-1:0] s0_codes;
-  wire [16*LANES-1:0] s1_codes;
-  wire [16*LANES-1:0] s2_codes;
-  wire [ 8*LANES-1:0] dolp8_codes;
-  wire [16*LANES-1:0] dolp16_codes;
-  wire [ 8*LANES-1:0] aolp8_codes;
-  wire [16*LANES-1:0] aolp16_codes;
-  wire [ 8*LANES-1:0] tone_index;
+  reg                    beat_valid_reg;
+  reg                    beat_sof_reg;
+  reg                    beat_eol_reg;
+  reg                    beat_eof_reg;
+  reg     [         2:0] beat_pixels_reg;
+  reg     [         2:0] beat_sat_reg;
+  reg     [         2:0] beat_clamp_reg;
+  wire    [16*LANES-1:0] s0_codes;
+  wire    [16*LANES-1:0] s1_codes;
+  wire    [16*LANES-1:0] s2_codes;
+  wire    [ 8*LANES-1:0] dolp8_codes;
+  wire    [16*LANES-1:0] dolp16_codes;
+  wire    [ 8*LANES-1:0] aolp8_codes;
+  wire    [16*LANES-1:0] aolp16_codes;
+  wire    [ 8*LANES-1:0] tone_index;
+  wire    [ 8*LANES-1:0] tone_value;
+
+  // Beat aligned with its colors
+  reg     [   ALIGN-1:0] align_valid_reg;
+  reg     [  CTRL_W-1:0] align_ctrl_reg       [0:ALIGN-1];
+  reg     [ CODES_W-1:0] align_codes_reg      [0:ALIGN-1];
+  wire                   aligned_valid;
+  wire                   aligned_sof;
+  wire                   aligned_eol;
+  wire                   aligned_eof;
+  wire    [         2:0] aligned_pixels;
+  wire    [         2:0] aligned_sat;
+  wire    [         2:0] aligned_clamp;
+  wire    [16*LANES-1:0] aligned_s0_codes;
+  wire    [16*LANES-1:0] aligned_s1_codes;
+  wire    [16*LANES-1:0] aligned_s2_codes;
+  wire    [ 8*LANES-1:0] aligned_dolp8_codes;
+  wire    [16*LANES-1:0] aligned_dolp16_codes;
+  wire    [ 8*LANES-1:0] aligned_aolp8_codes;
+  wire    [16*LANES-1:0] aligned_aolp16_codes;
+  wire    [32*LANES-1:0] rgb_codes;
 
   // Selected beat and its counts
-  reg                 chunk_valid_reg;
-  reg                 chunk_eof_reg;
-  reg  [        31:0] sat_total_reg;
-  reg  [        31:0] clamp_total_reg;
+  reg                    chunk_valid_reg;
+  reg                    chunk_eof_reg;
+  reg     [        31:0] sat_total_reg;
+  reg     [        31:0] clamp_total_reg;
+
+  integer                stage;
 
   // Count the pixels of a beat
   function [2:0] ones;
@@ -95,7 +118,7 @@ module dpl_map (
 
   wire [LANES-1:0] real_lanes = s_mask & ~s_pad;
 
-  // Encode the lanes
+  // Encode the lanes and map their colors
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
@@ -118,8 +141,33 @@ module dpl_map (
           .aolp16_code(aolp16_codes[16*lane+:16]),
           .tone_index (tone_index[8*lane+:8])
       );
+
+      dpl_map_color u_color (
+          .aclk    (aclk),
+          .lane_on (s_mask[lane]),
+          .pad     (s_pad[lane]),
+          .sat     (s_sat[lane]),
+          .clamp   (s_clamp[lane]),
+          .floor   (s_floor[lane]),
+          .dolp    (s_dolp[DOLP_W*lane+:DOLP_W]),
+          .aolp    (s_aolp[AOLP_W*lane+:AOLP_W]),
+          .gain    (act_map_gain),
+          .tone    (tone_value[8*lane+:8]),
+          .rgb_code(rgb_codes[32*lane+:32])
+      );
     end
   endgenerate
+
+  dpl_map_tone u_tone (
+      .aclk    (aclk),
+      .wr_en   (tone_wr_en),
+      .wr_bank (tone_wr_bank),
+      .wr_addr (tone_wr_addr),
+      .wr_data (tone_wr_data),
+      .rd_bank (act_map_tone_bank),
+      .rd_index(tone_index),
+      .rd_value(tone_value)
+  );
 
   always @(posedge aclk) begin
     if (!aresetn) begin
@@ -138,22 +186,33 @@ module dpl_map (
     beat_clamp_reg  <= ones(real_lanes & s_clamp);
   end
 
-  // Tone lookup for the color map's value channel. The color map is not built
-  // yet, so the looked-up values are not used.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [8*LANES-1:0] tone_value;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Hold the encoded beat until its colors are ready
+  always @(posedge aclk) begin
+    if (!aresetn) begin
+      align_valid_reg <= {ALIGN{1'b0}};
+    end else begin
+      align_valid_reg <= {align_valid_reg[ALIGN-2:0], beat_valid_reg};
+    end
+  end
 
-  dpl_map_tone u_tone (
-      .aclk    (aclk),
-      .wr_en   (tone_wr_en),
-      .wr_bank (tone_wr_bank),
-      .wr_addr (tone_wr_addr),
-      .wr_data (tone_wr_data),
-      .rd_bank (act_map_tone_bank),
-      .rd_index(tone_index),
-      .rd_value(tone_value)
-  );
+  always @(posedge aclk) begin
+    align_ctrl_reg[0] <= {
+      beat_sof_reg, beat_eol_reg, beat_eof_reg, beat_pixels_reg, beat_sat_reg, beat_clamp_reg
+    };
+    align_codes_reg[0] <= {
+      s0_codes, s1_codes, s2_codes, dolp8_codes, dolp16_codes, aolp8_codes, aolp16_codes
+    };
+    for (stage = 1; stage < ALIGN; stage = stage + 1) begin
+      align_ctrl_reg[stage]  <= align_ctrl_reg[stage-1];
+      align_codes_reg[stage] <= align_codes_reg[stage-1];
+    end
+  end
+
+  assign aligned_valid = align_valid_reg[ALIGN-1];
+  assign {aligned_sof, aligned_eol, aligned_eof, aligned_pixels, aligned_sat, aligned_clamp} =
+      align_ctrl_reg[ALIGN-1];
+  assign {aligned_s0_codes, aligned_s1_codes, aligned_s2_codes, aligned_dolp8_codes,
+          aligned_dolp16_codes, aligned_aolp8_codes, aligned_aolp16_codes} = align_codes_reg[ALIGN-1];
 
   // Pack every slot
   genvar slot;
@@ -163,17 +222,18 @@ module dpl_map (
           .aclk        (aclk),
           .aresetn     (aresetn),
           .fmt         (act_plane_fmt[`DPL_FMT_W*slot+:`DPL_FMT_W]),
-          .beat_valid  (beat_valid_reg),
-          .beat_eol    (beat_eol_reg),
-          .beat_eof    (beat_eof_reg),
-          .beat_pixels (beat_pixels_reg),
-          .s0_codes    (s0_codes),
-          .s1_codes    (s1_codes),
-          .s2_codes    (s2_codes),
-          .dolp8_codes (dolp8_codes),
-          .dolp16_codes(dolp16_codes),
-          .aolp8_codes (aolp8_codes),
-          .aolp16_codes(aolp16_codes),
+          .beat_valid  (aligned_valid),
+          .beat_eol    (aligned_eol),
+          .beat_eof    (aligned_eof),
+          .beat_pixels (aligned_pixels),
+          .s0_codes    (aligned_s0_codes),
+          .s1_codes    (aligned_s1_codes),
+          .s2_codes    (aligned_s2_codes),
+          .dolp8_codes (aligned_dolp8_codes),
+          .dolp16_codes(aligned_dolp16_codes),
+          .aolp8_codes (aligned_aolp8_codes),
+          .aolp16_codes(aligned_aolp16_codes),
+          .rgb_codes   (rgb_codes),
           .word_valid  (m_word_valid[slot]),
           .word_data   (m_word_data[`DPL_BUS_W*slot+:`DPL_BUS_W]),
           .word_bytes  (m_word_bytes[`DPL_BYTES_W*slot+:`DPL_BYTES_W]),
@@ -191,11 +251,11 @@ module dpl_map (
       sat_total_reg   <= 32'd0;
       clamp_total_reg <= 32'd0;
     end else begin
-      chunk_valid_reg <= beat_valid_reg;
-      chunk_eof_reg   <= beat_eof_reg;
-      if (beat_valid_reg) begin
-        sat_total_reg   <= (beat_sof_reg ? 32'd0 : sat_total_reg) + {29'd0, beat_sat_reg};
-        clamp_total_reg <= (beat_sof_reg ? 32'd0 : clamp_total_reg) + {29'd0, beat_clamp_reg};
+      chunk_valid_reg <= aligned_valid;
+      chunk_eof_reg   <= aligned_eof;
+      if (aligned_valid) begin
+        sat_total_reg   <= (aligned_sof ? 32'd0 : sat_total_reg) + {29'd0, aligned_sat};
+        clamp_total_reg <= (aligned_sof ? 32'd0 : clamp_total_reg) + {29'd0, aligned_clamp};
       end
     end
   end

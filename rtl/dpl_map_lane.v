@@ -23,7 +23,9 @@ module dpl_map_lane (
     output reg [15:0] dolp16_code,
     output reg [ 7:0] aolp8_code,
     output reg [15:0] aolp16_code,
-    output reg [ 7:0] tone_index
+
+    // Tone table index, same cycle
+    output reg [7:0] tone_index
 );
 
   localparam STK_W = `DPL_STK_W;
@@ -81,13 +83,16 @@ module dpl_map_lane (
       aolp8_code <= (aolp_rounded == `DPL_AOLP8_INVALID) ? `DPL_AOLP8_INVALID - 8'd1 : aolp_rounded;
       aolp16_code <= aolp;
     end
+  end
 
+  // Index the tone table from the shifted s0
+  always @(*) begin
     if (!real_pixel || s0_negative) begin
-      tone_index <= 8'd0;
+      tone_index = 8'd0;
     end else if (|s0_shifted[STK_W-2:8]) begin
-      tone_index <= 8'hFF;
+      tone_index = 8'hFF;
     end else begin
-      tone_index <= s0_shifted[7:0];
+      tone_index = s0_shifted[7:0];
     end
   end
 

@@ -10,17 +10,18 @@ module dpl_map_pack (
     input wire [`DPL_FMT_W-1:0] fmt,
 
     // Encoded beat
-    input wire        beat_valid,
-    input wire        beat_eol,
-    input wire        beat_eof,
-    input wire [ 2:0] beat_pixels,
-    input wire [63:0] s0_codes,
-    input wire [63:0] s1_codes,
-    input wire [63:0] s2_codes,
-    input wire [31:0] dolp8_codes,
-    input wire [63:0] dolp16_codes,
-    input wire [31:0] aolp8_codes,
-    input wire [63:0] aolp16_codes,
+    input wire         beat_valid,
+    input wire         beat_eol,
+    input wire         beat_eof,
+    input wire [  2:0] beat_pixels,
+    input wire [ 63:0] s0_codes,
+    input wire [ 63:0] s1_codes,
+    input wire [ 63:0] s2_codes,
+    input wire [ 31:0] dolp8_codes,
+    input wire [ 63:0] dolp16_codes,
+    input wire [ 31:0] aolp8_codes,
+    input wire [ 63:0] aolp16_codes,
+    input wire [127:0] rgb_codes,
 
     // Packed words
     output reg                    word_valid,
@@ -58,7 +59,7 @@ module dpl_map_pack (
 
   integer                  byte_index;
 
-  // Decode the format. RGB is not built yet and is packed as off.
+  // Decode the format
   always @(*) begin
     enable_next = 1'b1;
     size_next   = SIZE_2;
@@ -68,6 +69,9 @@ module dpl_map_pack (
       end
       `DPL_FMT_DOLP8, `DPL_FMT_AOLP8: begin
         size_next = SIZE_1;
+      end
+      `DPL_FMT_RGB: begin
+        size_next = SIZE_4;
       end
       default: begin
         enable_next = 1'b0;
@@ -98,6 +102,7 @@ module dpl_map_pack (
       `DPL_FMT_DOLP16: chunk_next[63:0] = dolp16_codes;
       `DPL_FMT_AOLP8: chunk_next[31:0] = aolp8_codes;
       `DPL_FMT_AOLP16: chunk_next[63:0] = aolp16_codes;
+      `DPL_FMT_RGB: chunk_next = rgb_codes;
       default: chunk_next = {CHUNK_W{1'b0}};
     endcase
   end
