@@ -2,6 +2,8 @@
 
 #include "dpl_model.h"
 #include "dpl_model_cal.h"
+#include "dpl_model_edge.h"
+#include "dpl_model_rgb.h"
 
 #include <algorithm>
 #include <cmath>
@@ -397,6 +399,8 @@ void DplModel::State::compute(DplFrameOut& out) {
 
   // Demosaic and form Stokes codes with the frame's calibration
   const bool superpixel = c.demosaic == DPL_FORMAT_DMS_SUPER;
+  const bool edge = c.demosaic == DPL_FORMAT_DMS_EDGE;
+  const uint32_t edge_ratio = out.regs.get(DPL_DMS_RATIO) & DPL_DMS_RATIO_MASK;
   const DplCalSetup calibration = DplCalSetup::from_regs(out.regs);
   for (uint32_t y = 0; y < out.hout; y++) {
     for (uint32_t x = 0; x < out.wout; x++) {
@@ -424,8 +428,14 @@ void DplModel::State::compute(DplFrameOut& out) {
             sat |= saturated[index] != 0;
           }
         }
+      } else if (edge) {
+        const DplEdgeResult result = DplEdge::demosaic(
+            DplEdge::gather(value.data(), saturated.data(), real_width, column_map.data(), row_map.data(), cx, cy),
+            DplEdge::orientations(effective, cx, cy), edge_ratio);
+        code = result.code;
+        sat = result.sat;
       } else {
-        // Edge mode is not built yet and acts as bilinear, as does the reserved code
+        // The reserved code acts as bilinear
         for (int32_t dy = -1; dy <= 1; dy++) {
           int32_t r = row_map[cy + dy + 2];
           int32_t row_weight = dy == 0 ? 2 : 1;
@@ -495,18 +505,20 @@ uint32_t DplModel::bytes_per_pixel(uint32_t format) {
     case DPL_FMT_DOLP8:
     case DPL_FMT_AOLP8:
       return 1;
+    case DPL_FMT_RGB:
+      return 4;
     default:
-      // Off, reserved codes and RGB, which is not built yet and acts as off
+      // Off and reserved codes
       return 0;
   }
 }
 
 uint32_t DplModel::encode(uint32_t format, const DplPixel& pixel, const DplRegs& regs,
                           const DplTables& tables) {
-  (void)regs;
-  (void)tables;
   const bool invalid = pixel.pad || pixel.floor;
   switch (format) {
+    case DPL_FMT_RGB:
+      return DplRgb::encode(pixel, regs, tables);
     case DPL_FMT_S0:
       return pixel.pad ? 0 : static_cast<uint32_t>(std::clamp(pixel.s0, 0, 65535));
     case DPL_FMT_S1:
@@ -542,6 +554,7 @@ bool DplModel::check(uint32_t format, const DplPixel& pixel, uint32_t observed,
     set_why(why, text);
     return false;
   }
+  if (format == DPL_FMT_RGB) return DplRgb::check(pixel, observed, regs, tables, why);
   const uint32_t expected = encode(format, pixel, regs, tables);
   const bool is_dolp = format == DPL_FMT_DOLP8 || format == DPL_FMT_DOLP16;
   const bool is_aolp = format == DPL_FMT_AOLP8 || format == DPL_FMT_AOLP16;

@@ -8,6 +8,7 @@
 #include "../../sw/dpl_regs.h"
 #include "dpl_model.h"
 #include "dpl_model_cal.h"
+#include "dpl_model_edge.h"
 
 namespace {
 
@@ -620,9 +621,9 @@ void test_encoding() {
 
   // Formats that write nothing have nothing to check
   std::string why;
-  expect(!DplModel::check(DPL_FMT_RGB, half, 0, regs, tables, &why) && !why.empty(), "RGB acts as off");
+  expect(!DplModel::check(9, half, 0, regs, tables, &why) && !why.empty(), "a reserved format writes nothing");
   expect(!DplModel::check(DPL_FMT_OFF, half, 0, regs, tables, nullptr), "off writes nothing");
-  expect(DplModel::bytes_per_pixel(DPL_FMT_RGB) == 0 && DplModel::bytes_per_pixel(9) == 0 &&
+  expect(DplModel::bytes_per_pixel(DPL_FMT_RGB) == 4 && DplModel::bytes_per_pixel(9) == 0 &&
              DplModel::bytes_per_pixel(DPL_FMT_DOLP8) == 1 && DplModel::bytes_per_pixel(DPL_FMT_AOLP16) == 2,
          "bytes per pixel");
 
@@ -1215,6 +1216,250 @@ void test_cal_linear() {
   }
 }
 
+// Edge window from a function of the offsets, with no saturated pixel
+template <typename F>
+DplEdgeWindow edge_window(F value_of) {
+  DplEdgeWindow window;
+  for (int j = -2; j <= 2; j++)
+    for (int i = -2; i <= 2; i++) window.value[j + 2][i + 2] = value_of(i, j);
+  return window;
+}
+
+bool codes_are(const std::array<int32_t, 4>& code, int32_t i0, int32_t i45, int32_t i90, int32_t i135) {
+  return code[0] == i0 && code[1] == i45 && code[2] == i90 && code[3] == i135;
+}
+
+DplFrameOut run_edge_frame(Setup setup, const std::vector<uint16_t>& raw, uint32_t ratio = 0x18) {
+  setup.demosaic = DPL_FORMAT_DMS_EDGE;
+  DplRegs regs = setup.regs();
+  regs.set(DPL_DMS_RATIO, ratio);
+  DplModel model;
+  model.set_next_config(regs, DplTables());
+  model.set_enable(true);
+  push_lines(model, raw, setup.width, 0, setup.height, true);
+  DplFrameOut frame;
+  expect(model.pop_frame(frame), "an edge-mode frame is produced");
+  return frame;
+}
+
+// Reset layout: 90 at (even, even), 45 at (odd, even), 135 at (even, odd), 0 at (odd, odd)
+void test_edge() {
+  std::printf("edge demosaic\n");
+  const DplEdgeOrientations order;  // own I0, h I45, v I90, d I135
+
+  // Vertical edge between columns 19 and 20: pixel (19, 4) is 45 and goes vertical
+  Setup setup;
+  std::vector<uint16_t> raw(setup.width * setup.height);
+  for (uint32_t y = 0; y < setup.height; y++)
+    for (uint32_t x = 0; x < setup.width; x++) raw[y * setup.width + x] = x < 20 ? 1000 : 3000;
+  raw[5 * 64 + 21] = 5000;
+  DplFrameOut frame = run_edge_frame(setup, raw);
+  expect(pixel_is(at(frame, 19, 4), 4000, 4000, 6000, 6000) && !at(frame, 19, 4).sat,
+         "vertical edge: E_h 6000, E_v 4000, E_d 6000, saturated (2, 1) not used");
+
+  // Horizontal edge between rows 3 and 4: pixel (10, 3) is 135 and goes horizontal
+  for (uint32_t y = 0; y < setup.height; y++)
+    for (uint32_t x = 0; x < setup.width; x++) raw[y * setup.width + x] = y < 4 ? 1000 : 3000;
+  raw[5 * 64 + 12] = 5000;
+  frame = run_edge_frame(setup, raw);
+  expect(pixel_is(at(frame, 10, 3), 4000, 6000, 6000, 4000) && !at(frame, 10, 3).sat,
+         "horizontal edge: E_v 6000, E_d 6000, saturated corner (2, 2) not used");
+
+  // A saturated (2, 1) enters Q_v and the flag in the horizontal direction
+  raw[4 * 64 + 12] = 5000;
+  frame = run_edge_frame(setup, raw);
+  expect(pixel_is(at(frame, 10, 3), 4000, 5453, 6000, 4000) && at(frame, 10, 3).sat,
+         "horizontal edge with saturated (2, 1): E_d 6000 - 547");
+
+  // Flat region: both gradients zero, so bilinear at any ratio
+  const uint32_t level[4] = {700, 1100, 1900, 2300};
+  raw = scene(setup, level);
+  for (uint32_t ratio : {0u, 16u, 24u, 255u}) {
+    frame = run_edge_frame(setup, raw, ratio);
+    setup.demosaic = DPL_FORMAT_DMS_BILINEAR;
+    const DplFrameOut reference = run_frame(setup, raw);
+    int wrong = 0;
+    for (size_t p = 0; p < frame.pixels.size(); p++) wrong += frame.pixels[p].intensity == reference.pixels[p].intensity ? 0 : 1;
+    expect_equal(wrong, 0, "flat region at ratio " + std::to_string(ratio) + " equals bilinear");
+    expect(pixel_is(at(frame, 7, 5), 2800, 4400, 7600, 9200), "flat region codes are four times the levels");
+  }
+
+  // Left border: columns 0 to 2 are 1000, 1300, 1100, so P(-1) = P(1) and P(-2) = P(2)
+  const uint32_t columns[3] = {1000, 1300, 1100};
+  for (uint32_t y = 0; y < setup.height; y++)
+    for (uint32_t x = 0; x < setup.width; x++) raw[y * setup.width + x] = x < 3 ? columns[x] : 500;
+  frame = run_edge_frame(setup, raw);
+  expect(pixel_is(at(frame, 0, 2), 5000, 5000, 4000, 4000), "mirrored left border: vertical, E_h 5000");
+
+  // One real column (x0 = 63): odd offsets are zero, even ones the pixel's own column
+  setup = Setup();
+  setup.x0 = 63;
+  for (uint32_t y = 0; y < setup.height; y++)
+    for (uint32_t x = 0; x < setup.width; x++) raw[y * setup.width + x] = y < 4 ? 1000 : 3000;
+  frame = run_edge_frame(setup, raw);
+  expect(pixel_is(at(frame, 0, 3), 4000, 6000, 0, 0), "one real column: horizontal, E_d clamps at 0");
+  expect(at(frame, 1, 3).pad && pixel_is(at(frame, 0, 1), 4000, 4000, 0, 0),
+         "one real column: a flat row falls back with zero odd neighbors");
+
+  // Ratio test on the window: GH 10, GV 100
+  DplEdgeWindow window = edge_window([](int i, int j) {
+    if (j == 0) return i == 1 ? 10 : 0;
+    if (i == 0) return j == -1 ? 100 : 0;
+    return 0;
+  });
+  expect(DplEdge::demosaic(window, order, 255).direction == DplEdgeDirection::fallback, "R 255: 1600 <= 2550 falls back");
+  expect(DplEdge::demosaic(window, order, 160).direction == DplEdgeDirection::fallback, "R 160: 1600 <= 1600 falls back");
+  expect(DplEdge::demosaic(window, order, 159).direction == DplEdgeDirection::horizontal, "R 159: 1600 > 1590 goes horizontal");
+  expect(DplEdge::demosaic(window, order, 0).direction == DplEdgeDirection::horizontal, "R 0 never falls back on a gradient");
+  const DplEdgeWindow flat = edge_window([](int, int) { return 300; });
+  expect(DplEdge::demosaic(flat, order, 0).direction == DplEdgeDirection::fallback, "R 0: two zero gradients fall back");
+  expect(codes_are(DplEdge::demosaic(window, order, 255).code, 0, 20, 200, 0), "R 255 fall-back gives bilinear codes");
+  DplEdgeResult result = DplEdge::demosaic(window, order, 0);
+  expect(codes_are(result.code, 0, 20, 200, 100), "R 0: E_h 20, E_v 200, E_d 200 + floor(-199 / 2)");
+
+  // Equal gradients below unity ratio go horizontal
+  window = edge_window([](int i, int j) {
+    if (j == 0) return i == 1 ? 10 : 0;
+    if (i == 0) return j == -1 ? 10 : 0;
+    return (i == 2 && j == -1) ? 2 : 0;
+  });
+  result = DplEdge::demosaic(window, order, 15);
+  expect(result.direction == DplEdgeDirection::horizontal && codes_are(result.code, 0, 20, 20, 9),
+         "R 15, GH = GV = 10: horizontal, E_d 20 + floor(-21 / 2)");
+
+  // Diagonal rounding: floor((2D - Q_v + 1) / 2) with Q_v 200 and 201, D 3
+  window = edge_window([](int i, int j) { return (i == 0 && j == -1) ? 100 : (i == 1 && j == -1) ? 3 : 0; });
+  result = DplEdge::demosaic(window, order, 24);
+  expect(result.direction == DplEdgeDirection::horizontal && codes_are(result.code, 0, 0, 200, 103),
+         "E_d 200 + floor(-193 / 2) = 103");
+  window.value[1][4] = 1;
+  result = DplEdge::demosaic(window, order, 24);
+  expect(codes_are(result.code, 0, 0, 200, 103), "E_d 200 + floor(-194 / 2): the half -97.5 rounds up");
+  window.value[1][4] = 0;
+  window.value[3][3] = 1;
+  result = DplEdge::demosaic(window, order, 24);
+  expect(codes_are(result.code, 0, 0, 200, 104), "E_d 200 + floor(-191 / 2) = 104");
+
+  // Upper clamp: E_h = 2 * 8190 + 8190 = 24570
+  window = edge_window([](int i, int j) { return (j == 0 && i != -2 && i != 2) || i == 0 ? 4095 : 0; });
+  result = DplEdge::demosaic(window, order, 24);
+  expect(result.direction == DplEdgeDirection::vertical && codes_are(result.code, 16380, 16383, 16380, 16380),
+         "E_h clamps at 16383, and E_d takes E_h before the clamp");
+
+  // Saturation sets: (2, 1) in horizontal only, (1, 2) in vertical only, (2, 0) always, (2, 2) never
+  const DplEdgeWindow horizontal = edge_window([](int i, int j) { return (i == 0 && j == -1) ? 100 : 0; });
+  const DplEdgeWindow vertical = edge_window([](int i, int j) { return (i == -1 && j == 0) ? 100 : 0; });
+  struct SatCase {
+    int i, j;
+    bool fallback, horizontal, vertical;
+  };
+  const SatCase sat_cases[] = {{2, 1, false, true, false}, {1, 2, false, false, true}, {2, 0, true, true, true},
+                               {0, -2, true, true, true},  {-2, -2, false, false, false}, {-1, 1, true, true, true},
+                               {-2, -1, false, true, false}};
+  for (const SatCase& c : sat_cases) {
+    const std::string where = "(" + std::to_string(c.i) + ", " + std::to_string(c.j) + ")";
+    DplEdgeWindow marked = flat;
+    marked.sat[c.j + 2][c.i + 2] = true;
+    expect_equal(DplEdge::demosaic(marked, order, 24).sat, c.fallback, "fall-back uses " + where);
+    marked = horizontal;
+    marked.sat[c.j + 2][c.i + 2] = true;
+    expect_equal(DplEdge::demosaic(marked, order, 24).sat, c.horizontal, "horizontal uses " + where);
+    marked = vertical;
+    marked.sat[c.j + 2][c.i + 2] = true;
+    expect_equal(DplEdge::demosaic(marked, order, 24).sat, c.vertical, "vertical uses " + where);
+  }
+}
+
+uint32_t rgb_of(uint32_t red, uint32_t green, uint32_t blue) { return (red << 16) | (green << 8) | blue; }
+
+// Tone banks: bank 0 gives 200 at index 250, bank 1 gives 50
+void test_rgb() {
+  std::printf("color map\n");
+  DplTables tables;
+  for (int i = 0; i < 256; i++) {
+    tables.tone[0][i] = static_cast<uint8_t>(i);
+    tables.tone[1][i] = static_cast<uint8_t>(255 - i);
+  }
+  tables.tone[0][250] = 200;
+  tables.tone[1][250] = 50;
+  auto map_regs = [](uint32_t gain, uint32_t shift, uint32_t bank) {
+    DplRegs regs = DplRegs::reset_values();
+    regs.set(DPL_MAP, gain | (shift << DPL_MAP_SHIFT_SHIFT) | (bank ? DPL_MAP_TONE_BANK : 0));
+    return regs;
+  };
+  auto rgb = [&](const DplPixel& pixel, const DplRegs& regs) { return DplModel::encode(DPL_FMT_RGB, pixel, regs, tables); };
+  auto accepts = [&](const DplPixel& pixel, uint32_t observed, const DplRegs& regs) {
+    std::string why;
+    const bool ok = DplModel::check(DPL_FMT_RGB, pixel, observed, regs, tables, &why);
+    if (!ok && why.empty()) std::printf("  FAIL check() gave no reason\n");
+    return ok;
+  };
+
+  // s0 1000 >> 2 = 250, DoLP 0.5, gain 2.0 saturates fully
+  const DplRegs full = map_regs(32, 2, 0);
+  const DplPixel red = stokes(1000, 500, 0);
+  const DplPixel yellow_green = stokes(1000, 0, 500);
+  const DplPixel green = stokes(1000, -250, 433);
+  const DplPixel blue = stokes(1000, -250, -433);
+  const DplPixel magenta = stokes(1000, 250, -433);
+  expect_equal(DplModel::bytes_per_pixel(DPL_FMT_RGB), 4, "RGB is four bytes");
+  expect_equal(rgb(red, full), rgb_of(200, 0, 0), "AoLP 0: red");
+  expect_equal(rgb(yellow_green, full), rgb_of(100, 200, 0), "AoLP 45: hue 90, X = C / 2");
+  expect_equal(rgb(green, full), rgb_of(0, 200, 0), "AoLP 60: green");
+  expect_equal(rgb(blue, full), rgb_of(0, 0, 200), "AoLP 120: blue");
+  expect_equal(rgb(magenta, full), rgb_of(200, 0, 200), "AoLP 150: magenta");
+
+  // Saturation from the gain, clamped at 1
+  expect_equal(rgb(red, map_regs(16, 2, 0)), rgb_of(200, 100, 100), "gain 1.0: S 0.5");
+  expect_equal(rgb(red, map_regs(255, 2, 0)), rgb_of(200, 0, 0), "gain 15.94: S clamps at 1");
+  expect_equal(rgb(red, map_regs(0, 2, 0)), rgb_of(200, 200, 200), "gain 0: S 0 gives gray");
+  expect_equal(rgb(red, map_regs(8, 2, 0)), rgb_of(200, 150, 150), "gain 0.5: S 0.25");
+
+  // Value from the tone table: shift, bank, clamp at 255 and non-positive s0
+  expect_equal(rgb(red, map_regs(32, 2, 1)), rgb_of(50, 0, 0), "tone bank 1");
+  expect_equal(rgb(red, map_regs(32, 0, 0)), rgb_of(255, 0, 0), "index clamps at 255");
+  expect_equal(rgb(red, map_regs(32, 3, 0)), rgb_of(125, 0, 0), "shift 3: index 125");
+  const DplPixel dark = stokes(3, 1, 0);
+  expect_equal(rgb(dark, map_regs(32, 2, 0)), rgb_of(0, 0, 0), "V 0: black");
+
+  // Flags: saturated, clamped, below floor, pad
+  DplPixel flagged = red;
+  flagged.sat = true;
+  expect_equal(rgb(flagged, full), DPL_RGB_FLAG_SAT | rgb_of(200, 0, 0), "saturated flag");
+  const DplPixel clamped = stokes(1000, 1200, 0);
+  expect_equal(rgb(clamped, map_regs(8, 2, 0)), DPL_RGB_FLAG_CLAMP | rgb_of(200, 100, 100),
+               "clamp flag, DoLP taken as 1");
+  const DplPixel below = stokes(1000, 500, 0, 1000);
+  expect_equal(rgb(below, full), DPL_RGB_FLAG_FLOOR | rgb_of(200, 200, 200), "below floor: gray of the value");
+  const DplPixel negative = stokes(-40, 30, 0);
+  expect_equal(rgb(negative, map_regs(32, 2, 1)), DPL_RGB_FLAG_FLOOR | rgb_of(255, 255, 255),
+               "negative s0: index 0 of bank 1");
+  DplPixel pad;
+  pad.pad = true;
+  expect_equal(rgb(pad, full), DPL_RGB_FLAG_PAD, "pad pixel is 0 with the pad flag");
+
+  // Tolerance 2 + ceil(GAIN / 64): gain 32 allows 3, gain 65 allows 4, gain 0 allows 2
+  expect(accepts(red, rgb_of(203, 3, 0), full), "gain 32: 3 codes accepted");
+  expect(!accepts(red, rgb_of(196, 0, 0), full), "gain 32: 4 codes rejected");
+  expect(accepts(red, rgb_of(200, 0, 4), map_regs(65, 2, 0)), "gain 65: 4 codes accepted");
+  expect(!accepts(red, rgb_of(200, 0, 5), map_regs(65, 2, 0)), "gain 65: 5 codes rejected");
+  expect(accepts(red, rgb_of(202, 198, 202), map_regs(0, 2, 0)), "gain 0: 2 codes accepted");
+  expect(!accepts(red, rgb_of(200, 197, 200), map_regs(0, 2, 0)), "gain 0: 3 codes rejected");
+  expect(accepts(red, rgb_of(194, 6, 6), map_regs(255, 2, 0)), "gain 255: 6 codes accepted");
+
+  // Exact parts: flags, pad, gray below the floor, bits 31:28
+  expect(!accepts(red, DPL_RGB_FLAG_SAT | rgb_of(200, 0, 0), full), "a wrong flag is rejected");
+  expect(!accepts(pad, 0, full), "pad without its flag is rejected");
+  expect(!accepts(pad, DPL_RGB_FLAG_PAD | 1u, full), "pad with a color is rejected");
+  expect(!accepts(below, DPL_RGB_FLAG_FLOOR | rgb_of(201, 200, 200), full), "below-floor gray is exact");
+  expect(!accepts(red, 0x10000000u | rgb_of(200, 0, 0), full), "bits 31:28 must be zero");
+  DplPixel near_one = stokes(100000, 100020, 0);
+  expect(DplModel::clamp_may_differ(near_one), "DoLP 1.0002 is inside the clamp band");
+  expect(accepts(near_one, rgb(near_one, full) & ~DPL_RGB_FLAG_CLAMP, full) &&
+             accepts(near_one, rgb(near_one, full) | DPL_RGB_FLAG_CLAMP, full),
+         "clamp flag may differ inside the band");
+}
+
 }  // namespace
 
 int main() {
@@ -1223,6 +1468,8 @@ int main() {
   test_roi();
   test_geometry();
   test_encoding();
+  test_edge();
+  test_rgb();
   test_tile_grid();
   test_tile_sums();
   test_tile_exclusions();

@@ -26,11 +26,11 @@ uint32_t pixel_bytes(uint32_t format) {
     case DPL_FMT_S2:
     case DPL_FMT_DOLP16:
     case DPL_FMT_AOLP16: return 2;
+    case DPL_FMT_RGB: return 4;
     default: return 0;
   }
 }
 
-// RGB is specified to act as off until the color map exists
 bool plane_enabled(uint32_t format) { return pixel_bytes(format) != 0; }
 
 uint32_t layout_field(const int mosaic[4]) {
@@ -417,6 +417,8 @@ void Bench::program() {
     write_register(DPL_CAL, options_.cal_knots_x | options_.cal_knots_y << DPL_CAL_KNOTS_Y_SHIFT |
                                 options_.cal_spacing << DPL_CAL_SPACING_SHIFT | (bank ? DPL_CAL_BANK : 0));
   }
+  // Load a tone table into the idle bank when a plane shows the color map
+  if (uses_rgb()) load_tone_table(options_.tone);
   configure_planes();
 
   // Read back a shadow register
@@ -455,9 +457,33 @@ void Bench::set_enable(bool enable) {
   video_.set_hold(false);
 }
 
+bool Bench::uses_rgb() const {
+  for (uint32_t format : options_.planes)
+    if (format == DPL_FMT_RGB) return true;
+  return false;
+}
+
+void Bench::load_tone_table(uint32_t kind) {
+  // Fill the bank that the active set does not use, then select it
+  uint32_t bank = (regs_.get(DPL_MAP) & DPL_MAP_TONE_BANK) ? 0 : 1;
+  for (uint32_t i = 0; i < 256; ++i) {
+    uint32_t value = kind == 0 ? i : kind == 1 ? 255 - i : static_cast<uint32_t>(random_.range(0, 255));
+    write(DPL_TONE_ENTRY(i), value);
+    tables_.tone[bank][i] = static_cast<uint8_t>(value);
+  }
+  write_register(DPL_MAP, options_.map_gain | options_.map_shift << DPL_MAP_SHIFT_SHIFT |
+                              (bank ? DPL_MAP_TONE_BANK : 0));
+}
+
 void Bench::change_config() {
-  // Toggle half resolution in superpixel mode, else rotate the plane formats
-  if (options_.dms == DPL_FORMAT_DMS_SUPER) {
+  // Swap the tone table with a color map, toggle half resolution in superpixel
+  // mode, else rotate the plane formats
+  if (uses_rgb()) {
+    // Hold the source while the table loads, so the commit still lands in the last line
+    bool held = quiesce_video();
+    load_tone_table((options_.tone + 1 + video_.frame_index()) % 3);
+    video_.set_hold(held);
+  } else if (options_.dms == DPL_FORMAT_DMS_SUPER) {
     write_register(DPL_FORMAT, regs_.get(DPL_FORMAT) ^ DPL_FORMAT_HALF);
   } else {
     static const uint32_t kNext[] = {0, DPL_FMT_S1, DPL_FMT_S2, DPL_FMT_DOLP16, DPL_FMT_AOLP16,
@@ -639,7 +665,8 @@ void Bench::check_frame(const DplFrameOut& frame) {
           fail("model frame %u pixel x %u y %u lies outside the ROI but is not a pad pixel", frame.number, x, y);
         if (cropped || pixel.pad) {
           uint32_t invalid = plane.format == DPL_FMT_AOLP16 ? DPL_AOLP16_INVALID
-                             : plane.format == DPL_FMT_AOLP8 ? DPL_AOLP8_INVALID : 0;
+                             : plane.format == DPL_FMT_AOLP8 ? DPL_AOLP8_INVALID
+                             : plane.format == DPL_FMT_RGB   ? DPL_RGB_FLAG_PAD : 0;
           if (observed != invalid && reports++ < kMaxReports) {
             ++frame_mismatches;
             fail("frame %u plane %u (%s) pad pixel x %u y %u is 0x%x, not 0x%x", frame.number, p,

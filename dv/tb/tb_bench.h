@@ -96,6 +96,8 @@ class Bench {
   void handle_irq();
   void on_frame_done();
   void wait_idle(const char* why);
+  bool uses_rgb() const;
+  void load_tone_table(uint32_t kind);
   void change_config();
 
   // Frame checks

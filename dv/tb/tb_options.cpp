@@ -167,6 +167,15 @@ bool parse_options(int argc, char** argv, Options& options) {
            to_uint(parts[2], options.cal_spacing) && options.cal_knots_x >= 2 && options.cal_knots_x <= 33 &&
            options.cal_knots_y >= 2 && options.cal_knots_y <= 33 && options.cal_spacing >= 32 &&
            options.cal_spacing <= 256;
+    } else if (name == "--tone") {
+      if (value == "ramp") options.tone = 0;
+      else if (value == "falling") options.tone = 1;
+      else if (value == "random") options.tone = 2;
+      else ok = false;
+    } else if (name == "--gain") {
+      ok = to_uint(value, options.map_gain) && options.map_gain <= 255;
+    } else if (name == "--map-shift") {
+      ok = to_uint(value, options.map_shift) && options.map_shift <= 15;
     } else if (name == "--expect-accept") {
       ok = to_double(value, options.expect_accept);
     } else if (name == "--expect-latency-lines") {

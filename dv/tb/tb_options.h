@@ -48,6 +48,9 @@ struct Options {
   double expect_latency_lines = -1.0;
   uint64_t watchdog = 200000;
   uint32_t burst_age = 64;
+  uint32_t tone = 0;
+  uint32_t map_gain = 24;
+  uint32_t map_shift = 7;
 };
 
 // Parse the command line; returns false and prints the reason on a bad option
