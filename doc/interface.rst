@@ -591,6 +591,12 @@ with no plane enabled.
 Configuration and frames
 ------------------------
 
+The front end takes its input through a two-entry register slice, so
+``s_axis_video_tready`` depends on no input of the same cycle. It handles a
+beat one or more cycles after the beat's transfer on the port. The rules of
+this section and of "Requests that meet" count from the cycle in which the
+front end handles the beat.
+
 Registers in the shadow set (marked S in the register table) are written
 by firmware at any time, and read back the written value. Writing 1 to
 ``COMMIT`` marks the set pending (``STATUS.PENDING``). When the front end

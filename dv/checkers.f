@@ -1,3 +1,4 @@
+dv/checkers/dpl_fe_checker.sv
 dv/checkers/dpl_cal_checker.sv
 dv/checkers/dpl_dma_checker.sv
 dv/checkers/dpl_dms_checker.sv

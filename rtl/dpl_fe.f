@@ -1,0 +1,5 @@
+rtl/dpl_fe_seq.v
+rtl/dpl_fe_cond.v
+rtl/dpl_fe_crop.v
+rtl/dpl_fe_window.v
+rtl/dpl_fe.v

@@ -1,0 +1,52 @@
+// Two-entry register slice
+
+module dpl_skid #(
+    parameter WIDTH = 66
+) (
+    input  wire             aclk,
+    input  wire             aresetn,
+    input  wire             s_valid,
+    output wire             s_ready,
+    input  wire [WIDTH-1:0] s_data,
+    output wire             m_valid,
+    input  wire             m_ready,
+    output wire [WIDTH-1:0] m_data
+);
+
+  reg              main_valid_reg;
+  reg  [WIDTH-1:0] main_data_reg;
+  reg              skid_valid_reg;
+  reg  [WIDTH-1:0] skid_data_reg;
+
+  wire             push = s_valid && s_ready;
+  wire             main_free = m_ready || !main_valid_reg;
+
+  // Ready comes from a register, so no path runs from the output side to s_ready
+  assign s_ready = !skid_valid_reg;
+  assign m_valid = main_valid_reg;
+  assign m_data  = main_data_reg;
+
+  // Track which entries hold a beat
+  always @(posedge aclk) begin
+    if (!aresetn) begin
+      main_valid_reg <= 1'b0;
+      skid_valid_reg <= 1'b0;
+    end else if (main_free) begin
+      main_valid_reg <= skid_valid_reg || push;
+      skid_valid_reg <= 1'b0;
+    end else if (push) begin
+      skid_valid_reg <= 1'b1;
+    end
+  end
+
+  // Move the data
+  always @(posedge aclk) begin
+    if (main_free) begin
+      main_data_reg <= skid_valid_reg ? skid_data_reg : s_data;
+    end
+    if (!main_free && push) begin
+      skid_data_reg <= s_data;
+    end
+  end
+
+endmodule
