@@ -6,6 +6,10 @@ BUILD ?= build
 
 include tools/flow.mk
 include dv/dv.mk
+include dv/model/model.mk
+include dv/unit/dms.mk
+include dv/unit/pol.mk
+include dv/unit/dma.mk
 
 .PHONY: all lint elab test harness synth coverage formal mutants pnr clean
 
@@ -14,6 +18,13 @@ all: lint test elab
 # Lint every shipped build with Verilator and slang
 lint:
 	sh scripts/lint.sh
+
+# Model checks, unit testbenches, then the top-level suite
+test: model-check dms-unit pol-unit dma-unit suite
+
+# Draw nothing, run every row of the mutant table
+mutants:
+	python3 scripts/mutants.py run --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD) obj_dir

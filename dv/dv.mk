@@ -17,7 +17,7 @@ SEED ?= 1
 JOBS ?= 2
 SUITE_TIMEOUT ?= 300
 
-.PHONY: harness harness-verilator test
+.PHONY: harness harness-verilator suite
 
 harness: obj_dir/Vdpl_tb
 
@@ -39,7 +39,7 @@ $(DV_VERILATOR_DIR)/Vdpl_tb: $(DV_INPUTS)
 	@echo "harness: building $@ with Verilator"
 	$(VERILATOR) $(DV_VERILATE_FLAGS) $(DV_VERILATE_SOURCES) -Mdir $(DV_VERILATOR_DIR) -o Vdpl_tb
 
-test: harness
+suite: harness
 	@echo "test: running dv/tests/suite.txt with seed $(SEED) on $(JOBS) jobs"
 	python3 dv/tests/run_suite.py --seed $(SEED) --jobs $(JOBS) --timeout $(SUITE_TIMEOUT) \
 	  --binary obj_dir/Vdpl_tb dv/tests/suite.txt

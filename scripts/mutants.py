@@ -17,13 +17,15 @@ FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"
 # Suite cases tried, in order, against a unit's mutants
 CANDIDATES = {
     "fe": ["geom_early", "roi_layout_04", "disable_mid", "large_roi_back_to_back", "odd_beats_68_bilinear", "req_edges_defects"],
-    "dms": ["random_mix_16", "roi_layout_08", "odd_beats_68_edge", "rgb_half_roi", "random_mix_03"],
+    "dms": ["random_mix_16", "roi_layout_08", "odd_beats_68_edge", "rgb_half_roi", "random_mix_03",
+            "reset_mid_edge", "make:dms-unit"],
     "cal": ["cal_grid_half", "cal_grid", "uniform_12_bilinear", "random_mix_14"],
-    "pol": ["floor_black", "random_mix_07", "uniform_12_bilinear", "over_full_scale_10"],
-    "map": ["random_mix_07", "rgb_malus", "rgb_half_roi", "random_3"],
-    "reg": ["commit_last_line", "geom_short", "reset_mid", "err_resp_mid"],
-    "dma": ["err_resp_mid", "back_to_back", "reset_mid_busy", "throughput_bilinear", "random_mix_08"],
-    "sts": ["stats_small", "stats_half_odd", "stats_slow_reader", "stats_large"],
+    "pol": ["floor_black", "random_mix_07", "uniform_12_bilinear", "over_full_scale_10", "make:pol-unit"],
+    "map": ["random_mix_07", "rgb_malus", "rgb_half_roi", "random_3", "reset_mid"],
+    "reg": ["commit_last_line", "geom_short", "reset_mid", "err_resp_mid", "shadow_without_commit"],
+    "dma": ["err_resp_mid", "back_to_back", "reset_mid_busy", "throughput_bilinear", "random_mix_08",
+            "make:dma-unit"],
+    "sts": ["stats_small", "stats_half_odd", "stats_slow_reader", "stats_large", "make:sts-unit"],
 }
 
 # Operators, tried in this order on a drawn line
@@ -166,6 +168,16 @@ def run_test(folder, command, seed):
     return "killed" if result.returncode != 0 else "survived"
 
 
+def run_target(folder, target):
+    """Run a unit testbench's make target against the mutant's copy of the RTL."""
+    try:
+        result = subprocess.run(["make", "-s", target, "BUILD=build"], cwd=folder, capture_output=True,
+                                text=True, timeout=1200)
+    except subprocess.TimeoutExpired:
+        return "timeout"
+    return "killed" if result.returncode != 0 else "survived"
+
+
 def run_one(row, suite, search):
     folder = os.path.join(ROOT, "build", "mutants", "m%s" % row["id"])
     if not apply_mutant(row, folder):
@@ -176,10 +188,13 @@ def run_one(row, suite, search):
     tests = [row["test"]] + [name for name in CANDIDATES[row["unit"]] if name != row["test"]]
     verdict = "no-test"
     for name in tests if search else tests[:1]:
-        command = suite.get(name)
-        if command is None:
-            continue
-        verdict = run_test(folder, command, int(row["id"]))
+        if name.startswith("make:"):
+            verdict = run_target(folder, name[len("make:"):])
+        else:
+            command = suite.get(name)
+            if command is None:
+                continue
+            verdict = run_test(folder, command, int(row["id"]))
         if verdict == "killed":
             row["test"] = name
             break
@@ -199,7 +214,8 @@ def read_suite():
 
 def run(args):
     table = read_table()
-    rows = [row for row in table if not args.units or row["unit"] in args.units]
+    rows = [row for row in table if (not args.units or row["unit"] in args.units) and
+            (not args.ids or row["id"] in args.ids)]
     if not rows:
         print("mutants: no rows to run")
         return 1
@@ -236,6 +252,7 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", nargs="*")
     run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--ids", nargs="*", help="run only these rows")
     run_parser.add_argument("--search", action="store_true",
                             help="try the unit's other cases on a survivor and record the one that kills it")
     args = parser.parse_args()

@@ -1161,6 +1161,7 @@ int Bench::run() {
     std::set<uint32_t> committed;
     bool disabled = false;
     bool was_reset = false;
+    bool shadow_written = false;
     while (!video_.done()) {
       tick();
       if (top_->irq) handle_irq();
@@ -1185,6 +1186,18 @@ int Bench::run() {
         program();
         commit();
         set_enable(true);
+      }
+      if (options_.write_no_commit && busy && frame == 0 && line == options_.height / 2 && !shadow_written) {
+        // Change the shadow set without a commit; later frames must not take it
+        shadow_written = true;
+        bool held = quiesce_video();
+        DplRegs committed_regs = regs_;
+        write_register(DPL_GEOM_ROI, 3 | 1u << DPL_GEOM_Y0_SHIFT);
+        for (uint32_t p = 0; p < DPL_PLANES; ++p)
+          if (regs_.get(DPL_PLANE_FMT(p)) & DPL_PLANE_FMT_MASK) write_register(DPL_PLANE_FMT(p), DPL_FMT_S2);
+        regs_ = committed_regs;
+        video_.set_hold(held);
+        note("shadow registers written in frame 0 without a commit");
       }
       if (options_.commit_last_line && busy && line + 1 == options_.height && frame + 1 < options_.frames &&
           !committed.count(frame)) {

@@ -6,6 +6,9 @@
 #include "tb_bench.h"
 #include "tb_options.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 int main(int argc, char** argv) {
   Options options;
@@ -25,5 +28,11 @@ int main(int argc, char** argv) {
   context->randSeed(static_cast<int>(options.seed & 0x7FFFFFFF));
 
   Bench bench(options, context.get());
-  return bench.run();
+  int result = bench.run();
+
+#if VM_COVERAGE
+  // Write coverage counts, named by +verilator+coverage+file+FILE
+  context->coveragep()->write();
+#endif
+  return result;
 }

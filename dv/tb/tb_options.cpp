@@ -67,6 +67,7 @@ bool parse_options(int argc, char** argv, Options& options) {
     if (name == "--half") { options.half = true; continue; }
     if (name == "--disable-mid") { options.disable_mid = true; continue; }
     if (name == "--commit-last-line") { options.commit_last_line = true; continue; }
+    if (name == "--write-no-commit") { options.write_no_commit = true; continue; }
     if (name == "--reset-mid") { options.reset_mid = true; continue; }
     if (name == "--no-planes") { options.no_planes = true; continue; }
     if (name == "--stats") { options.stats = true; continue; }

@@ -43,6 +43,7 @@ struct Options {
   uint32_t err_burst = 0;
   bool disable_mid = false;
   bool commit_last_line = false;
+  bool write_no_commit = false;
   bool reset_mid = false;
   double expect_accept = -1.0;
   double expect_latency_lines = -1.0;
