@@ -225,8 +225,117 @@ pixels are not conditioned and are never saturated.
 Defect correction
 -----------------
 
-Defect correction is not built yet. ``DPC`` and ``DPC_THRESH`` are held and
-read back, the defect window accepts writes, and pixels pass uncorrected.
+The front end corrects defective pixels after conditioning and the crop, so
+every later unit sees the corrected values. A pixel is corrected when the
+static defect list marks it or when dynamic detection finds it hot or cold.
+A corrected pixel is replaced by the median of its eight neighbors of the
+same orientation. ``DPC.STATIC_EN`` enables the list and ``DPC.DYNAMIC_EN``
+the detection. With both at 0 every pixel passes unchanged.
+
+**Neighbors.** The neighbors of output pixel (x, y) are the eight pixels at
+offsets (dx, dy) with dx and dy in {−2, 0, 2}, other than (0, 0), each
+replaced by its mirror image as described in "Window borders". They have the
+pixel's own orientation. Their values are the conditioned 12-bit codes
+before correction, so two defects next to each other each use the other's
+uncorrected value. Sorted in increasing order, the eight values are
+v(0) to v(7). The minimum is v(0), the maximum v(7) and the median
+``m = ⌊(v(3) + v(4)) / 2⌋``.
+
+**Detection and replacement.** A pixel that is not a pad pixel, with value
+v and saturation flag s, is corrected when none of its neighbors is a pad
+pixel and at least one of the following holds:
+
+* it is listed: ``STATIC_EN`` is 1 and the list marks it (see below);
+* it is hot: ``DYNAMIC_EN`` is 1, s is 0 and ``v − v(7) > HOT``;
+* it is cold: ``DYNAMIC_EN`` is 1, s is 0 and ``v(0) − v > COLD``.
+
+``HOT`` and ``COLD`` are the fields of ``DPC_THRESH``, in the 12-bit codes
+that conditioning produces, and the differences are exact integers. A
+corrected pixel takes the value m, and its saturation flag becomes the OR of
+the eight neighbors' flags. A pixel that is not corrected keeps its value and
+flags. Pad pixels are never corrected.
+
+A saturated pixel is clipped, so its distance to its neighbors says nothing
+about a defect, and it is corrected only when listed. Its replacement is
+computed from the neighbors alone, so it carries their saturation and not its
+own, which is also how the demosaic forms its flags. With the reset
+thresholds (4,095) no pixel is ever hot or cold.
+
+**Static list.** Entry i of the list holds a sensor position, X in bits 12:0
+and Y in bits 25:13, so the 26-bit entry read as an integer is the key
+``8192·Y + X``, which increases in raster order. A frame uses entries 0 to
+N − 1 of the bank that ``DPC.BANK`` selects, with N = min(``COUNT``, 4096),
+or no entry when ``STATIC_EN`` is 0. You must write those entries before a
+frame uses them. An entry that was never written since reset holds an
+unknown position, and an entry written for an earlier list stays until it is
+overwritten. The list should be sorted by key, with at most one entry per
+pixel.
+
+The list is walked once per frame, in list order, over the beats of the
+rows that the crop keeps. These are sensor rows y0 to H − 1 of the checked
+frame, W/4 beats each, including the pixels that the geometry checker pads.
+The rows that the crop drops are not walked. Beat b of row y holds sensor
+pixels 4b to 4b + 3, with keys K = 8192·y + 4b to K + 3. At each beat, the
+walk takes entries in order, starting with the first entry it has not yet
+taken, while all of these hold:
+
+* fewer than four entries have been taken at this beat;
+* the entry's index is below N;
+* the entry's key is at most K + 3.
+
+A taken entry whose key is at least K marks the pixel at its position. A
+taken entry whose key is below K lies behind the walk and has no effect. An
+entry with a key above K + 3 stops the walk for this beat and is looked at
+again at the next beat.
+
+A sorted list whose entries lie in the kept rows of the frame, one per
+pixel, marks every one of its positions, because one beat holds at most four
+pixels. The rules above give the outcome of every other list:
+
+.. list-table::
+   :header-rows: 1
+
+   * - List content
+     - Outcome
+   * - an entry with a key below that of an entry before it (an unsorted list)
+     - it marks its pixel only if the walk reaches it at that pixel's beat, and otherwise it is
+       taken behind the walk. An entry that lies ahead holds back every entry after it until its
+       beat.
+   * - two equal entries
+     - both mark the pixel if they are taken at the same beat, otherwise the second has no effect
+   * - entries above row y0
+     - they lie behind the walk at row y0 and are taken four a beat from its first beat, so entries
+       of that row's first beats can miss their beat. Leave them out of a list for an ROI with
+       y0 > 0.
+   * - entries left of column x0 in a kept row
+     - they mark a pixel that the crop drops, so they have no effect
+   * - entries with X ≥ W
+     - never marked, and taken behind the walk from the first beat of the next row
+   * - entries with Y ≥ H
+     - never taken
+   * - ``COUNT`` above 4,096
+     - acts as 4,096
+   * - ``COUNT`` beyond the entries written
+     - the unwritten entries mark unknown positions and can hold back the walk
+   * - an entry on a pixel that the geometry checker pads
+     - the pixel is marked but not corrected
+
+**Borders and padding.** A pixel on an edge of the real area, at the frame
+edge or at the ROI edge, takes its mirrored neighbors and is corrected like
+any other. When Wr is 1 or 2, the neighbors at dx = ±2 map back to the
+pixel's own column, and when Hr is 1 or 2, those at dy = ±2 map back to its
+own row. The pixel is then one of its own neighbors and can never be hot or
+cold, but a listed pixel is still replaced. Pad pixels from the crop are
+never neighbors of a real pixel. A pad pixel from the geometry checker inside
+the real area is not corrected, and a real pixel with such a pixel among its
+eight neighbors is not corrected either, so that padding never makes a pixel
+look hot or cold and never enters a median.
+
+**Loading the list.** Writes through ``DEFECT_WIN`` go to the bank that the
+active set does not use, as for every table. A write applied in the cycle in
+which a frame start changes the active set goes to the bank that was not in
+use before the change. When the new set selects that bank, the new frame
+uses the written entry.
 
 Demosaic
 --------

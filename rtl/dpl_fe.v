@@ -25,8 +25,6 @@ module dpl_fe (
     input  wire [                      1:0] act_bits,
     input  wire [                      7:0] act_layout,
     input  wire [         4*`DPL_PIX_W-1:0] act_black,
-    // Defect correction is not built yet, so its settings and list are unused
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                             act_dpc_static,
     input  wire                             act_dpc_dynamic,
     input  wire                             act_dpc_bank,
@@ -37,11 +35,7 @@ module dpl_fe (
     input  wire                             dpc_wr_bank,
     input  wire [                     11:0] dpc_wr_addr,
     input  wire [        `DPL_DEFECT_W-1:0] dpc_wr_data,
-    /* verilator lint_on UNUSEDSIGNAL */
-    // The active set already reflects the frame start one cycle earlier
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                             frame_start,
-    /* verilator lint_on UNUSEDSIGNAL */
     output wire                             fe_sof_accept,
     output wire                             fe_frame_start,
     output wire [                      5:0] fe_err,
@@ -61,9 +55,10 @@ module dpl_fe (
 
   localparam LANES = `DPL_LANES;
   localparam PIX_W = `DPL_PIX_W;
-  localparam ENTRY_W = PIX_W + 2;
+  localparam ENTRY_W = PIX_W + 3;
   localparam TAPS = 5;
   localparam COLUMNS = 2 * LANES;
+  localparam ALIGN = 4;
 
   // Effective layout in output coordinates
   wire [1:0] phase = {act_y0[0], act_x0[0]};
@@ -171,6 +166,67 @@ module dpl_fe (
       .m_pad     (cond_pad)
   );
 
+  // Static defect list, matched on the checked input in sensor coordinates
+  wire [LANES-1:0] match_defect;
+
+  dpl_fe_match u_match (
+      .aclk          (aclk),
+      .aresetn       (aresetn),
+      .act_dpc_static(act_dpc_static),
+      .act_dpc_bank  (act_dpc_bank),
+      .act_dpc_count (act_dpc_count),
+      .act_y0        (act_y0),
+      .frame_start   (frame_start),
+      .dpc_wr_en     (dpc_wr_en),
+      .dpc_wr_bank   (dpc_wr_bank),
+      .dpc_wr_addr   (dpc_wr_addr),
+      .dpc_wr_data   (dpc_wr_data),
+      .s_valid       (seq_valid),
+      .s_first       (seq_first),
+      .s_eol         (seq_eol),
+      .m_defect      (match_defect)
+  );
+
+  // Hold the conditioned pixels until their defect flags are ready. The
+  // matcher needs this lead because its prefetch can only start once the
+  // frame's active set is loaded, which is after the frame's first beat.
+  reg     [      ALIGN-1:0] align_valid_reg;
+  reg     [            2:0] align_flags_reg [0:ALIGN-1];
+  reg     [LANES*PIX_W-1:0] align_data_reg  [0:ALIGN-1];
+  reg     [      LANES-1:0] align_sat_reg   [0:ALIGN-1];
+  reg     [      LANES-1:0] align_pad_reg   [0:ALIGN-1];
+  integer                   align;
+
+  always @(posedge aclk) begin
+    if (!aresetn) begin
+      align_valid_reg <= {ALIGN{1'b0}};
+    end else begin
+      align_valid_reg <= {align_valid_reg[ALIGN-2:0], cond_valid};
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (cond_valid) begin
+      align_flags_reg[0] <= {cond_first, cond_eol, cond_last};
+      align_data_reg[0]  <= cond_data;
+      align_sat_reg[0]   <= cond_sat;
+      align_pad_reg[0]   <= cond_pad;
+    end
+    for (align = 1; align < ALIGN; align = align + 1) begin
+      if (align_valid_reg[align-1]) begin
+        align_flags_reg[align] <= align_flags_reg[align-1];
+        align_data_reg[align]  <= align_data_reg[align-1];
+        align_sat_reg[align]   <= align_sat_reg[align-1];
+        align_pad_reg[align]   <= align_pad_reg[align-1];
+      end
+    end
+  end
+
+  wire                   aligned_valid = align_valid_reg[ALIGN-1];
+  wire                   aligned_first = align_flags_reg[ALIGN-1][2];
+  wire                   aligned_eol = align_flags_reg[ALIGN-1][1];
+  wire                   aligned_last = align_flags_reg[ALIGN-1][0];
+
   // Region-of-interest crop
   wire                   crop_valid;
   wire                   crop_sof;
@@ -178,6 +234,7 @@ module dpl_fe (
   wire [LANES*PIX_W-1:0] crop_data;
   wire [      LANES-1:0] crop_sat;
   wire [      LANES-1:0] crop_pad;
+  wire [      LANES-1:0] crop_defect;
 
   dpl_fe_crop u_crop (
       .aclk      (aclk),
@@ -186,22 +243,32 @@ module dpl_fe (
       .act_height(act_height),
       .act_x0    (act_x0),
       .space_ok  (space_ok),
-      .s_valid   (cond_valid),
-      .s_first   (cond_first),
-      .s_eol     (cond_eol),
-      .s_last    (cond_last),
-      .s_data    (cond_data),
-      .s_sat     (cond_sat),
-      .s_pad     (cond_pad),
+      .s_valid   (aligned_valid),
+      .s_first   (aligned_first),
+      .s_eol     (aligned_eol),
+      .s_last    (aligned_last),
+      .s_data    (align_data_reg[ALIGN-1]),
+      .s_sat     (align_sat_reg[ALIGN-1]),
+      .s_pad     (align_pad_reg[ALIGN-1]),
+      .s_defect  (match_defect),
       .m_valid   (crop_valid),
       .m_sof     (crop_sof),
       .m_eof     (crop_eof),
       .m_data    (crop_data),
       .m_sat     (crop_sat),
-      .m_pad     (crop_pad)
+      .m_pad     (crop_pad),
+      .m_defect  (crop_defect)
   );
 
   // Line buffers, two-line lag and mirrored window
+  wire                            window_valid;
+  wire                            window_sof;
+  wire                            window_eol;
+  wire                            window_eof;
+  wire [         LANES*PIX_W-1:0] window_data;
+  wire [               LANES-1:0] window_sat;
+  wire [               LANES-1:0] window_pad;
+  wire [               LANES-1:0] window_defect;
   wire [TAPS*COLUMNS*ENTRY_W-1:0] window_block;
 
   dpl_fe_window u_window (
@@ -218,32 +285,42 @@ module dpl_fe (
       .s_data    (crop_data),
       .s_sat     (crop_sat),
       .s_pad     (crop_pad),
-      .m_valid   (m_valid),
-      .m_sof     (m_sof),
-      .m_eol     (m_eol),
-      .m_eof     (m_eof),
-      .m_data    (m_data),
-      .m_sat     (m_sat),
-      .m_pad     (m_pad),
+      .s_defect  (crop_defect),
+      .m_valid   (window_valid),
+      .m_sof     (window_sof),
+      .m_eol     (window_eol),
+      .m_eof     (window_eof),
+      .m_data    (window_data),
+      .m_sat     (window_sat),
+      .m_pad     (window_pad),
+      .m_defect  (window_defect),
       .m_window  (window_block)
   );
 
-  // Per-lane 5x5 window, position 5*(dy+2)+(dx+2), for defect correction
-  /* verilator lint_off UNUSED */
-  wire [LANES*TAPS*TAPS*ENTRY_W-1:0] window;
-  /* verilator lint_on UNUSED */
-  genvar lane;
-  genvar dy;
-  genvar dx;
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_window_lane
-      for (dy = 0; dy < TAPS; dy = dy + 1) begin : g_window_row
-        for (dx = 0; dx < TAPS; dx = dx + 1) begin : g_window_col
-          assign window[((lane*TAPS+dy)*TAPS+dx)*ENTRY_W+:ENTRY_W] =
-              window_block[(dy*COLUMNS+lane+dx)*ENTRY_W+:ENTRY_W];
-        end
-      end
-    end
-  endgenerate
+  // Dynamic detection and replacement by the neighbors' median
+  dpl_fe_dpc u_dpc (
+      .aclk           (aclk),
+      .aresetn        (aresetn),
+      .act_dpc_static (act_dpc_static),
+      .act_dpc_dynamic(act_dpc_dynamic),
+      .act_dpc_hot    (act_dpc_hot),
+      .act_dpc_cold   (act_dpc_cold),
+      .s_valid        (window_valid),
+      .s_sof          (window_sof),
+      .s_eol          (window_eol),
+      .s_eof          (window_eof),
+      .s_data         (window_data),
+      .s_sat          (window_sat),
+      .s_pad          (window_pad),
+      .s_defect       (window_defect),
+      .s_window       (window_block),
+      .m_valid        (m_valid),
+      .m_sof          (m_sof),
+      .m_eol          (m_eol),
+      .m_eof          (m_eof),
+      .m_data         (m_data),
+      .m_sat          (m_sat),
+      .m_pad          (m_pad)
+  );
 
 endmodule

@@ -19,17 +19,19 @@ module dpl_fe_crop (
     input  wire [`DPL_LANES*`DPL_PIX_W-1:0] s_data,
     input  wire [           `DPL_LANES-1:0] s_sat,
     input  wire [           `DPL_LANES-1:0] s_pad,
+    input  wire [           `DPL_LANES-1:0] s_defect,
     output reg                              m_valid,
     output reg                              m_sof,
     output reg                              m_eof,
     output reg  [`DPL_LANES*`DPL_PIX_W-1:0] m_data,
     output reg  [           `DPL_LANES-1:0] m_sat,
-    output reg  [           `DPL_LANES-1:0] m_pad
+    output reg  [           `DPL_LANES-1:0] m_pad,
+    output reg  [           `DPL_LANES-1:0] m_defect
 );
 
   localparam LANES = `DPL_LANES;
   localparam PIX_W = `DPL_PIX_W;
-  localparam ENTRY_W = PIX_W + 2;
+  localparam ENTRY_W = PIX_W + 3;
   localparam BEAT_W = `DPL_X_W - 2;
   localparam ROW_W = `DPL_Y_W;
 
@@ -57,7 +59,7 @@ module dpl_fe_crop (
   reg     [           BEAT_W-1:0] col_reg;
   reg     [            ROW_W-1:0] row_reg;
 
-  // Previous beat, as pixel entries {pad, sat, value}
+  // Previous beat, as pixel entries {defect, pad, sat, value}
   reg     [(LANES-1)*ENTRY_W-1:0] hold_reg;
 
   // The tail of a line needs no space check, because its beats stand in for
@@ -78,8 +80,10 @@ module dpl_fe_crop (
 
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      incoming[lane*ENTRY_W+:ENTRY_W] = {s_pad[lane], s_sat[lane], s_data[lane*PIX_W+:PIX_W]};
-      upper[lane*ENTRY_W+:ENTRY_W] = tail_reg ? {1'b1, 1'b0, {PIX_W{1'b0}}} :
+      incoming[lane*ENTRY_W+:ENTRY_W] = {
+        s_defect[lane], s_pad[lane], s_sat[lane], s_data[lane*PIX_W+:PIX_W]
+      };
+      upper[lane*ENTRY_W+:ENTRY_W] = tail_reg ? {1'b0, 1'b1, 1'b0, {PIX_W{1'b0}}} :
           incoming[lane*ENTRY_W+:ENTRY_W];
     end
   end
@@ -172,10 +176,12 @@ module dpl_fe_crop (
           m_data[lane*PIX_W+:PIX_W] <= {PIX_W{1'b0}};
           m_sat[lane]               <= 1'b0;
           m_pad[lane]               <= 1'b1;
+          m_defect[lane]            <= 1'b0;
         end else begin
           m_data[lane*PIX_W+:PIX_W] <= aligned[lane*ENTRY_W+:PIX_W];
           m_sat[lane]               <= aligned[lane*ENTRY_W+PIX_W];
           m_pad[lane]               <= aligned[lane*ENTRY_W+PIX_W+1];
+          m_defect[lane]            <= aligned[lane*ENTRY_W+PIX_W+2];
         end
       end
     end

@@ -18,6 +18,7 @@ module dpl_fe_window #(
     input  wire [`DPL_LANES*`DPL_PIX_W-1:0] s_data,
     input  wire [           `DPL_LANES-1:0] s_sat,
     input  wire [           `DPL_LANES-1:0] s_pad,
+    input  wire [           `DPL_LANES-1:0] s_defect,
     output reg                              m_valid,
     output reg                              m_sof,
     output reg                              m_eol,
@@ -25,12 +26,13 @@ module dpl_fe_window #(
     output reg  [`DPL_LANES*`DPL_PIX_W-1:0] m_data,
     output reg  [           `DPL_LANES-1:0] m_sat,
     output reg  [           `DPL_LANES-1:0] m_pad,
-    output reg  [   5*8*(`DPL_PIX_W+2)-1:0] m_window
+    output reg  [           `DPL_LANES-1:0] m_defect,
+    output reg  [   5*8*(`DPL_PIX_W+3)-1:0] m_window
 );
 
   localparam LANES = `DPL_LANES;
   localparam PIX_W = `DPL_PIX_W;
-  localparam ENTRY_W = PIX_W + 2;
+  localparam ENTRY_W = PIX_W + 3;
   localparam BEAT_ENTRIES_W = LANES * ENTRY_W;
   localparam STORED = 4;
   localparam TAPS = 5;
@@ -44,7 +46,7 @@ module dpl_fe_window #(
   localparam ROW_W = `DPL_Y_W;
   localparam EDGE_W = `DPL_Y_W + 2;
 
-  localparam [ENTRY_W-1:0] PAD_ENTRY = {1'b1, 1'b0, {PIX_W{1'b0}}};
+  localparam [ENTRY_W-1:0] PAD_ENTRY = {1'b0, 1'b1, 1'b0, {PIX_W{1'b0}}};
 
   // Mirror a window position about the frame edges
   function [2:0] mirror_index;
@@ -188,7 +190,7 @@ module dpl_fe_window #(
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       arrive_entries[lane*ENTRY_W+:ENTRY_W] = flush_reg ? PAD_ENTRY :
-          {s_pad[lane], s_sat[lane], s_data[lane*PIX_W+:PIX_W]};
+          {s_defect[lane], s_pad[lane], s_sat[lane], s_data[lane*PIX_W+:PIX_W]};
     end
   end
 
@@ -537,6 +539,7 @@ module dpl_fe_window #(
         m_data[out_lane*PIX_W+:PIX_W] <= center_mid_reg[out_lane*ENTRY_W+:PIX_W];
         m_sat[out_lane]               <= center_mid_reg[out_lane*ENTRY_W+PIX_W];
         m_pad[out_lane]               <= center_mid_reg[out_lane*ENTRY_W+PIX_W+1];
+        m_defect[out_lane]            <= center_mid_reg[out_lane*ENTRY_W+PIX_W+2];
       end
     end
   end

@@ -34,6 +34,28 @@ module dpl_fe_checker (
     input logic                             line_pending_valid,
     input logic                             line_pending_load,
     input logic                             line_write,
+    input logic                             frame_start,
+    input logic                             act_dpc_static,
+    input logic                             act_dpc_dynamic,
+    input logic                             act_dpc_bank,
+    input logic [                     12:0] act_dpc_count,
+    input logic                             dpc_wr_en,
+    input logic                             dpc_wr_bank,
+    input logic                             match_fetch,
+    input logic                             match_landing,
+    input logic                             match_write_back,
+    input logic                             match_write_bank,
+    input logic                             match_compare,
+    input logic [                     12:0] match_left,
+    input logic [                      1:0] match_head,
+    input logic [                      2:0] match_held,
+    input logic [                      3:0] match_take,
+    input logic [                      2:0] match_taken,
+    input logic                             match_retire,
+    input logic [`DPL_LANES*`DPL_PIX_W-1:0] window_data,
+    input logic [           `DPL_LANES-1:0] window_sat,
+    input logic [           `DPL_LANES-1:0] window_defect,
+    input logic [   5*8*(`DPL_PIX_W+3)-1:0] window_block,
     input logic                             m_valid,
     input logic                             m_sof,
     input logic                             m_eol,
@@ -89,6 +111,90 @@ module dpl_fe_checker (
       pad_mask[lane*PIX_W+:PIX_W] = {PIX_W{m_pad[lane]}};
     end
   end
+
+  // Entries of the frame's list, counted through the matcher
+  localparam ENTRY_W = PIX_W + 3;
+  localparam DPC_STAGES = 4;
+
+  logic [12:0] list_entries;
+  logic [12:0] consumed;
+  logic [10:0] landed;
+  logic [10:0] retired;
+
+  always_ff @(posedge aclk) begin
+    if (!aresetn) begin
+      list_entries <= '0;
+      consumed <= '0;
+      landed <= '0;
+      retired <= '0;
+    end else if (frame_start) begin
+      list_entries <= !act_dpc_static ? 13'd0 : act_dpc_count[12] ? 13'd4096 : act_dpc_count;
+      consumed <= '0;
+      landed <= '0;
+      retired <= '0;
+    end else begin
+      consumed <= consumed + 13'(match_taken);
+      landed   <= landed + 11'(match_landing);
+      retired  <= retired + 11'(match_retire);
+    end
+  end
+
+  // Entries the rule can take at this beat, and the window words they need
+  wire  [            2:0] reachable = (match_left > 13'd4) ? 3'd4 : match_left[2:0];
+  wire                    second_word_needed = ({1'b0, match_head} + reachable) > 3'd4;
+
+  // Range of each lane's eight neighbors at the correction input
+  logic [LANES*PIX_W-1:0] neighbor_min;
+  logic [LANES*PIX_W-1:0] neighbor_max;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [PIX_W-1:0] low;
+      logic [PIX_W-1:0] high;
+      low  = '1;
+      high = '0;
+      for (int row = 0; row < 5; row += 2) begin
+        for (int column = 0; column < 5; column += 2) begin
+          if (row != 2 || column != 2) begin
+            logic [PIX_W-1:0] value;
+            value = window_block[(row*2*LANES+lane+column)*ENTRY_W+:PIX_W];
+            if (value < low) low = value;
+            if (value > high) high = value;
+          end
+        end
+      end
+      neighbor_min[lane*PIX_W+:PIX_W] = low;
+      neighbor_max[lane*PIX_W+:PIX_W] = high;
+    end
+  end
+
+  // Delay the correction input to meet its output
+  logic [LANES*PIX_W-1:0] center_delay[DPC_STAGES];
+  logic [LANES*PIX_W-1:0] min_delay   [DPC_STAGES];
+  logic [LANES*PIX_W-1:0] max_delay   [DPC_STAGES];
+  logic [      LANES-1:0] sat_delay   [DPC_STAGES];
+  logic [      LANES-1:0] defect_delay[DPC_STAGES];
+
+  always_ff @(posedge aclk) begin
+    center_delay[0] <= window_data;
+    min_delay[0]    <= neighbor_min;
+    max_delay[0]    <= neighbor_max;
+    sat_delay[0]    <= window_sat;
+    defect_delay[0] <= window_defect;
+    for (int stage = 1; stage < DPC_STAGES; stage++) begin
+      center_delay[stage] <= center_delay[stage-1];
+      min_delay[stage]    <= min_delay[stage-1];
+      max_delay[stage]    <= max_delay[stage-1];
+      sat_delay[stage]    <= sat_delay[stage-1];
+      defect_delay[stage] <= defect_delay[stage-1];
+    end
+  end
+
+  wire [LANES*PIX_W-1:0] center_in = center_delay[DPC_STAGES-1];
+  wire [LANES*PIX_W-1:0] min_in = min_delay[DPC_STAGES-1];
+  wire [LANES*PIX_W-1:0] max_in = max_delay[DPC_STAGES-1];
+  wire [      LANES-1:0] sat_in = sat_delay[DPC_STAGES-1];
+  wire [      LANES-1:0] defect_in = defect_delay[DPC_STAGES-1];
 
   // Reset and input handshake
   a_ready_in_reset :
@@ -160,6 +266,79 @@ module dpl_fe_checker (
   assert property (@(posedge aclk) disable iff (!aresetn)
       m_valid |-> m_eof == (m_eol && out_row == row_last));
 
+  // List writes reach the bank the active set does not use. Only a write in
+  // the cycle the active set loads can land in the new frame's bank.
+  a_list_write_spaced :
+  assert property (@(posedge aclk) disable iff (!aresetn) dpc_wr_en |=> !dpc_wr_en);
+
+  a_list_write_inactive :
+  assert property (@(posedge aclk) disable iff (!aresetn)
+      dpc_wr_en && !frame_start |-> dpc_wr_bank != act_dpc_bank);
+
+  // The prefetch starts two cycles after the load and never shares a port
+  a_fetch_after_load :
+  assert property (@(posedge aclk) disable iff (!aresetn) match_fetch |-> !frame_start && !$past(
+      frame_start
+  ));
+
+  a_fetch_port_alone :
+  assert property (@(posedge aclk) disable iff (!aresetn)
+      match_fetch |-> !(dpc_wr_en && dpc_wr_bank == act_dpc_bank) &&
+      !(match_write_back && match_write_bank == act_dpc_bank));
+
+  // The window holds every entry the rule can take, so it never underflows
+  a_prefetch_ready :
+  assert property (@(posedge aclk) disable iff (!aresetn)
+      match_compare && match_left != '0 |-> match_held > {2'b00, second_word_needed});
+
+  a_words_accounted :
+  assert property (@(posedge aclk) disable iff (!aresetn)
+      !frame_start |-> 11'(match_held) + retired == landed && match_held <= 3'd4);
+
+  // Entries leave in list order, at most four a beat, none twice
+  a_take_prefix :
+  assert property (@(posedge aclk) disable iff (!aresetn)
+      match_take inside {4'b0000, 4'b0001, 4'b0011, 4'b0111, 4'b1111});
+
+  a_take_at_most_four :
+  assert property (@(posedge aclk) disable iff (!aresetn)
+      match_taken <= 3'd4 && 13'(match_taken) <= match_left);
+
+  a_take_only_at_beats :
+  assert property (@(posedge aclk) disable iff (!aresetn) !match_compare |-> match_taken == '0);
+
+  a_entries_accounted :
+  assert property (@(posedge aclk) disable iff (!aresetn) !frame_start && !$past(
+      frame_start
+  ) |-> consumed + match_left == list_entries);
+
+  a_head_in_order :
+  assert property (@(posedge aclk) disable iff (!aresetn) !frame_start && !$past(
+      frame_start
+  ) |-> match_head == consumed[1:0]);
+
+  // Correction off passes the window's center unchanged
+  a_correction_off :
+  assert property (@(posedge aclk) disable iff (!aresetn)
+      m_valid && !act_dpc_static && !act_dpc_dynamic |-> m_data == center_in && m_sat == sat_in);
+
+  // A replaced pixel lies within its neighbors' range, and only a listed
+  // pixel changes while detection is off or the pixel is saturated
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_dpc_lane
+    wire [PIX_W-1:0] out_value = m_data[lane*PIX_W+:PIX_W];
+    wire changed = out_value != center_in[lane*PIX_W+:PIX_W];
+
+    a_replaced_in_range :
+    assert property (@(posedge aclk) disable iff (!aresetn)
+        m_valid && changed |-> out_value >= min_in[lane*PIX_W+:PIX_W] &&
+        out_value <= max_in[lane*PIX_W+:PIX_W]);
+
+    a_changed_listed :
+    assert property (@(posedge aclk) disable iff (!aresetn)
+        m_valid && changed && (!act_dpc_dynamic || sat_in[lane]) |->
+        act_dpc_static && defect_in[lane]);
+  end
+
   a_pad_zero :
   assert property (@(posedge aclk) disable iff (!aresetn)
       m_valid |-> (m_data & pad_mask) == '0 && (m_sat & m_pad) == '0);
@@ -195,6 +374,28 @@ bind dpl_fe dpl_fe_checker u_fe_checker (
     .line_pending_valid (u_window.pending_valid_reg),
     .line_pending_load  (u_window.v1_reg && u_window.odd1_reg && !u_window.flops1_reg),
     .line_write         (u_window.sram_write),
+    .frame_start        (frame_start),
+    .act_dpc_static     (act_dpc_static),
+    .act_dpc_dynamic    (act_dpc_dynamic),
+    .act_dpc_bank       (act_dpc_bank),
+    .act_dpc_count      (act_dpc_count),
+    .dpc_wr_en          (dpc_wr_en),
+    .dpc_wr_bank        (dpc_wr_bank),
+    .match_fetch        (u_match.fetch),
+    .match_landing      (u_match.landing_reg),
+    .match_write_back   (u_match.write_back_reg),
+    .match_write_bank   (u_match.write_bank_reg),
+    .match_compare      (u_match.compare_reg),
+    .match_left         (u_match.left_reg),
+    .match_head         (u_match.head_reg),
+    .match_held         (u_match.held_reg),
+    .match_take         (u_match.take),
+    .match_taken        (u_match.taken),
+    .match_retire       (u_match.retire),
+    .window_data        (window_data),
+    .window_sat         (window_sat),
+    .window_defect      (window_defect),
+    .window_block       (window_block),
     .m_valid            (m_valid),
     .m_sof              (m_sof),
     .m_eol              (m_eol),

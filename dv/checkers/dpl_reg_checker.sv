@@ -98,15 +98,23 @@ module dpl_reg_checker (
     end
   end
 
-  // Quiet ports through reset
+  // Quiet ports through reset; the registered outputs drop from the first edge in reset
+  logic in_reset_reg;
+
+  always_ff @(posedge aclk) in_reset_reg <= !aresetn;
+
+  assert_reset_ready :
+  assert property (@(posedge aclk) !aresetn |-> !s_axil_awready && !s_axil_wready && !s_axil_arready)
+  else $error("%m: port ready in reset");
+
   assert_reset_quiet :
-  assert property (@(posedge aclk) !aresetn |-> !s_axil_awready && !s_axil_wready &&
-                   !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid && !irq)
+  assert property (@(posedge aclk) !aresetn && in_reset_reg |-> !s_axil_bvalid && !s_axil_rvalid && !irq)
   else $error("%m: port active in reset");
 
+  // Properties over two cycles restart after a reset
   default clocking cb @(posedge aclk);
   endclocking
-  default disable iff (!aresetn);
+  default disable iff (!aresetn || in_reset_reg);
 
   // AXI4-Lite handshakes
   assert_b_held :
