@@ -380,43 +380,11 @@ void Bench::program() {
   write_register(DPL_BLACK_90_135, options_.black[2] | options_.black[3] << DPL_BLACK_HI_SHIFT);
   write_register(DPL_POL_FLOOR, options_.floor);
   write_register(DPL_BURST_AGE, options_.burst_age);
+  if (options_.dms_ratio >= 0) write_register(DPL_DMS_RATIO, static_cast<uint32_t>(options_.dms_ratio));
   if (options_.stats) write_register(DPL_STS_THRESH, 20000);
 
-  // Load the defect list into the idle bank and turn correction on
-  if (options_.defects > 0) {
-    const std::vector<uint32_t>& defects = scene_.defects();
-    uint32_t bank = (regs_.get(DPL_DPC) & DPL_DPC_BANK) ? 0 : 1;
-    if (tables_.defect[bank].size() < defects.size()) tables_.defect[bank].resize(defects.size());
-    for (size_t k = 0; k < defects.size(); ++k) {
-      uint32_t x = defects[k] % options_.width;
-      uint32_t y = defects[k] / options_.width;
-      uint32_t entry = x | y << DPL_DEFECT_Y_SHIFT;
-      write(DPL_DEFECT_ENTRY(k), entry);
-      tables_.defect[bank][k] = entry;
-    }
-    write_register(DPL_DPC, DPL_DPC_STATIC_EN | DPL_DPC_DYNAMIC_EN | (bank ? DPL_DPC_BANK : 0) |
-                                static_cast<uint32_t>(defects.size()) << DPL_DPC_COUNT_SHIFT);
-    uint32_t threshold = 256;
-    write_register(DPL_DPC_THRESH, threshold | threshold << DPL_DPC_COLD_SHIFT);
-  }
-  // Load a grid near the ideal matrix into the idle bank
-  if (options_.cal_knots_x > 0) {
-    static const int kIdeal[12] = {16384, 0, 16384, 0, 16384, 0, -16384, 0, 0, 16384, 0, -16384};
-    uint32_t bank = (regs_.get(DPL_CAL) & DPL_CAL_BANK) ? 0 : 1;
-    if (tables_.cal[bank].size() < 33u * 33u) tables_.cal[bank].resize(33u * 33u);
-    for (uint32_t ky = 0; ky < options_.cal_knots_y; ++ky)
-      for (uint32_t kx = 0; kx < options_.cal_knots_x; ++kx) {
-        std::array<int16_t, 12> knot{};
-        for (int c = 0; c < 12; ++c)
-          knot[c] = static_cast<int16_t>(kIdeal[c] + static_cast<int>(random_.range(0, 4000)) - 2000);
-        for (uint32_t w = 0; w < DPL_CAL_WORDS; ++w)
-          write(DPL_CAL_WORD(kx, ky, w), static_cast<uint16_t>(knot[2 * w]) |
-                                             static_cast<uint32_t>(static_cast<uint16_t>(knot[2 * w + 1])) << 16);
-        tables_.cal[bank][33 * ky + kx] = knot;
-      }
-    write_register(DPL_CAL, options_.cal_knots_x | options_.cal_knots_y << DPL_CAL_KNOTS_Y_SHIFT |
-                                options_.cal_spacing << DPL_CAL_SPACING_SHIFT | (bank ? DPL_CAL_BANK : 0));
-  }
+  if (options_.defects > 0) load_defects();
+  if (options_.cal_knots_x > 0) load_grid();
   // Load a tone table into the idle bank when a plane shows the color map
   if (uses_rgb()) load_tone_table(options_.tone);
   configure_planes();
@@ -424,6 +392,43 @@ void Bench::program() {
   // Read back a shadow register
   uint32_t size = read(DPL_GEOM_SIZE);
   if (size != regs_.get(DPL_GEOM_SIZE)) fail("GEOM_SIZE reads 0x%08x after writing 0x%08x", size, regs_.get(DPL_GEOM_SIZE));
+}
+
+void Bench::load_defects() {
+  // Load the defect list into the idle bank and turn correction on
+  const std::vector<uint32_t>& defects = scene_.defects();
+  uint32_t bank = (regs_.get(DPL_DPC) & DPL_DPC_BANK) ? 0 : 1;
+  if (tables_.defect[bank].size() < defects.size()) tables_.defect[bank].resize(defects.size());
+  for (size_t k = 0; k < defects.size(); ++k) {
+    uint32_t x = defects[k] % options_.width;
+    uint32_t y = defects[k] / options_.width;
+    uint32_t entry = x | y << DPL_DEFECT_Y_SHIFT;
+    write(DPL_DEFECT_ENTRY(k), entry);
+    tables_.defect[bank][k] = entry;
+  }
+  write_register(DPL_DPC, DPL_DPC_STATIC_EN | DPL_DPC_DYNAMIC_EN | (bank ? DPL_DPC_BANK : 0) |
+                              static_cast<uint32_t>(defects.size()) << DPL_DPC_COUNT_SHIFT);
+  uint32_t threshold = 256;
+  write_register(DPL_DPC_THRESH, threshold | threshold << DPL_DPC_COLD_SHIFT);
+}
+
+void Bench::load_grid() {
+  // Load a grid near the ideal matrix into the idle bank
+  static const int kIdeal[12] = {16384, 0, 16384, 0, 16384, 0, -16384, 0, 0, 16384, 0, -16384};
+  uint32_t bank = (regs_.get(DPL_CAL) & DPL_CAL_BANK) ? 0 : 1;
+  if (tables_.cal[bank].size() < 33u * 33u) tables_.cal[bank].resize(33u * 33u);
+  for (uint32_t ky = 0; ky < options_.cal_knots_y; ++ky)
+    for (uint32_t kx = 0; kx < options_.cal_knots_x; ++kx) {
+      std::array<int16_t, 12> knot{};
+      for (int c = 0; c < 12; ++c)
+        knot[c] = static_cast<int16_t>(kIdeal[c] + static_cast<int>(random_.range(0, 4000)) - 2000);
+      for (uint32_t w = 0; w < DPL_CAL_WORDS; ++w)
+        write(DPL_CAL_WORD(kx, ky, w), static_cast<uint16_t>(knot[2 * w]) |
+                                           static_cast<uint32_t>(static_cast<uint16_t>(knot[2 * w + 1])) << 16);
+      tables_.cal[bank][33 * ky + kx] = knot;
+    }
+  write_register(DPL_CAL, options_.cal_knots_x | options_.cal_knots_y << DPL_CAL_KNOTS_Y_SHIFT |
+                              options_.cal_spacing << DPL_CAL_SPACING_SHIFT | (bank ? DPL_CAL_BANK : 0));
 }
 
 bool Bench::quiesce_video() {
@@ -450,6 +455,8 @@ void Bench::commit() {
 void Bench::set_enable(bool enable) {
   quiesce_video();
   write_register(DPL_CTRL, enable ? DPL_CTRL_ENABLE : 0);
+  uint32_t control = read(DPL_CTRL);
+  if (control != (enable ? DPL_CTRL_ENABLE : 0u)) fail("CTRL reads 0x%08x after writing ENABLE %d", control, enable);
   model_.set_enable(enable);
   enabled_ = enable;
   counting_ = enable;
@@ -476,6 +483,12 @@ void Bench::load_tone_table(uint32_t kind) {
 }
 
 void Bench::change_config() {
+  // Reload the defect list and the grid into their idle banks while the frame runs
+  bool held = quiesce_video();
+  if (options_.defects > 0) load_defects();
+  if (options_.cal_knots_x > 0) load_grid();
+  video_.set_hold(held);
+
   // Swap the tone table with a color map, toggle half resolution in superpixel
   // mode, else rotate the plane formats
   if (uses_rgb()) {
@@ -1182,7 +1195,7 @@ int Bench::run() {
       if (options_.reset_mid && !was_reset && busy && frame == 0 && line >= options_.height / 2) {
         was_reset = true;
         note("reset in line %u of frame 0 with %u bursts outstanding", line, memory_.outstanding());
-        reset_block(3 + static_cast<uint32_t>(random_.range(0, 5)));
+        reset_block(options_.reset_cycles ? options_.reset_cycles : 3 + static_cast<uint32_t>(random_.range(0, 5)));
         program();
         commit();
         set_enable(true);

@@ -98,6 +98,8 @@ class Bench {
   void wait_idle(const char* why);
   bool uses_rgb() const;
   void load_tone_table(uint32_t kind);
+  void load_defects();
+  void load_grid();
   void change_config();
 
   // Frame checks

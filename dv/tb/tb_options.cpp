@@ -168,6 +168,8 @@ bool parse_options(int argc, char** argv, Options& options) {
            to_uint(parts[2], options.cal_spacing) && options.cal_knots_x >= 2 && options.cal_knots_x <= 33 &&
            options.cal_knots_y >= 2 && options.cal_knots_y <= 33 && options.cal_spacing >= 32 &&
            options.cal_spacing <= 256;
+    } else if (name == "--reset-cycles") {
+      ok = to_uint(value, options.reset_cycles) && options.reset_cycles >= 1;
     } else if (name == "--tone") {
       if (value == "ramp") options.tone = 0;
       else if (value == "falling") options.tone = 1;
@@ -175,6 +177,10 @@ bool parse_options(int argc, char** argv, Options& options) {
       else ok = false;
     } else if (name == "--gain") {
       ok = to_uint(value, options.map_gain) && options.map_gain <= 255;
+    } else if (name == "--dms-ratio") {
+      uint32_t ratio = 0;
+      ok = to_uint(value, ratio) && ratio <= 255;
+      options.dms_ratio = static_cast<int>(ratio);
     } else if (name == "--map-shift") {
       ok = to_uint(value, options.map_shift) && options.map_shift <= 15;
     } else if (name == "--expect-accept") {

@@ -44,6 +44,7 @@ struct Options {
   bool disable_mid = false;
   bool commit_last_line = false;
   bool write_no_commit = false;
+  uint32_t reset_cycles = 0;
   bool reset_mid = false;
   double expect_accept = -1.0;
   double expect_latency_lines = -1.0;
@@ -52,6 +53,7 @@ struct Options {
   uint32_t tone = 0;
   uint32_t map_gain = 24;
   uint32_t map_shift = 7;
+  int dms_ratio = -1;
 };
 
 // Parse the command line; returns false and prints the reason on a bad option
