@@ -7,3 +7,5 @@ dv/checkers/dpl_map_checker.sv
 dv/checkers/dpl_pol_checker.sv
 dv/checkers/dpl_reg_checker.sv
 dv/checkers/dpl_top_checker.sv
+dv/checkers/dpl_cover.sv
+dv/checkers/dpl_sts_checker.sv

@@ -6,5 +6,6 @@
 -f rtl/dpl_cal.f
 -f rtl/dpl_pol.f
 -f rtl/dpl_map.f
+-f rtl/dpl_sts.f
 -f rtl/dpl_dma.f
 rtl/dpl_top.v

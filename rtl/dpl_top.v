@@ -331,7 +331,7 @@ module dpl_top (
       .fe_frame_start      (fe_frame_start),
       .fe_err              (fe_err),
       .fe_idle             (fe_idle),
-      .frame_retired       (map_frame_end),
+      .frame_retired       (sts_frame_done),
       .dma_entry_free      (dma_entry_free),
       .space_ok            (space_ok),
       .eff_layout          (eff_layout),
@@ -522,12 +522,36 @@ module dpl_top (
       .idle             (dma_idle)
   );
 
-  // Statistics are not built yet, so a frame's statistics count as discarded at its end
-  assign sts_rd_data    = 32'd0;
-  assign sts_rd_valid   = sts_rd_en;
-  assign sts_frame_done = map_frame_end;
-  assign sts_published  = 1'b0;
-  assign sts_pub_frame  = {`DPL_FRAME_W{1'b0}};
-  assign sts_overrun    = 1'b0;
+  // Tile statistics
+  dpl_sts u_sts (
+      .aclk          (aclk),
+      .aresetn       (aresetn),
+      .act_width     (act_width),
+      .act_height    (act_height),
+      .act_half      (act_half),
+      .act_sts_thresh(act_sts_thresh),
+      .frame_start   (frame_start),
+      .frame_number  (frame_number),
+      .s_valid       (pol_valid),
+      .s_sof         (pol_sof),
+      .s_eol         (pol_eol),
+      .s_eof         (pol_eof),
+      .s_mask        (pol_mask),
+      .s_s0          (pol_s0),
+      .s_dolp        (pol_dolp),
+      .s_aolp        (pol_aolp),
+      .s_pad         (pol_pad),
+      .s_floor       (pol_floor),
+      .map_frame_end (map_frame_end),
+      .rd_en         (sts_rd_en),
+      .rd_addr       (sts_rd_addr),
+      .rd_data       (sts_rd_data),
+      .rd_valid      (sts_rd_valid),
+      .release_req   (sts_release),
+      .frame_done    (sts_frame_done),
+      .published     (sts_published),
+      .pub_frame     (sts_pub_frame),
+      .overrun       (sts_overrun)
+  );
 
 endmodule

@@ -1,0 +1,4 @@
+rtl/dpl_sts_pos.v
+rtl/dpl_sts_acc.v
+rtl/dpl_sts_read.v
+rtl/dpl_sts.v
