@@ -1084,7 +1084,9 @@ void Bench::read_stats() {
   bool skipped = last_published_ != 0 && number != ((last_published_ + 1) & 0xFFFF);
   if (skipped && !(status & DPL_STATUS_STS_OVERRUN))
     fail("statistics went from frame %u to %u without STATUS.STS_OVERRUN", last_published_, number);
-  if (status & DPL_STATUS_STS_OVERRUN) {
+  // An overrun seen here discarded frames after this one, while this bank was held
+  overrun_after_read_ = (status & DPL_STATUS_STS_OVERRUN) != 0;
+  if (overrun_after_read_) {
     ++overruns_;
     write(DPL_STATUS, DPL_STATUS_STS_OVERRUN);
   }
@@ -1135,7 +1137,7 @@ void Bench::final_checks() {
     read_stats();
     uint32_t info = read(DPL_STS_INFO);
     uint32_t overrun = read(DPL_STATUS) & DPL_STATUS_STS_OVERRUN;
-    if (last_published_ != (last_done_ & 0xFFFF) && !overrun)
+    if (last_published_ != (last_done_ & 0xFFFF) && !overrun && !overrun_after_read_)
       fail("statistics of the last frame %u neither published nor overrun (STS_INFO 0x%08x)", last_done_, info);
     if (banks_read_ == 0) fail("no statistics bank was published");
     note("%u statistics banks read, %u overruns", banks_read_, overruns_);

@@ -157,6 +157,7 @@ class Bench {
   uint32_t last_published_ = 0;
   uint32_t banks_read_ = 0;
   uint32_t overruns_ = 0;
+  bool overrun_after_read_ = false;
 
   // Measurements
   bool measure_latency_ = false;
