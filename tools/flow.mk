@@ -4,6 +4,9 @@
 SIM_VERILATE ?= poppy verilate
 SIM_NAME := poppy
 
+# Simulator, SystemVerilog testbench compiled and run at once: files, then --top T --seed N
+SIM_RUN ?= poppy sim
+
 # Synthesis elaboration check: no latch, loop, undriven or multiply driven net
 ELAB_CMD = gatesyn lint --top dpl_top --rules chip --no-latches -f rtl/dpl_top.f
 
