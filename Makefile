@@ -11,6 +11,7 @@ include dv/unit/dms.mk
 include dv/unit/pol.mk
 include dv/unit/dma.mk
 include dv/unit/sts.mk
+include dv/unit/sram.mk
 include formal/formal.mk
 
 .PHONY: all lint elab test harness synth coverage formal mutants pnr clean
@@ -22,7 +23,7 @@ lint:
 	sh scripts/lint.sh
 
 # Model checks, unit testbenches, then the top-level suite
-test: model-check dms-unit pol-unit dma-unit sts-unit suite
+test: model-check sram-unit dms-unit pol-unit dma-unit sts-unit suite
 
 # Draw nothing, run every row of the mutant table
 mutants:

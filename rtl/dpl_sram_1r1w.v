@@ -137,7 +137,8 @@ module dpl_sram_1r1w #(
 
 `else
 
-  reg [WIDTH-1:0] mem[0:DEPTH-1];
+  // Give the model every address the port can carry, so that no read passes its end
+  reg [WIDTH-1:0] mem[0:(1<<ADDR_W)-1];
   reg [WIDTH-1:0] rd_data_reg;
 
   // Write port

@@ -208,7 +208,8 @@ module dpl_sram_sp #(
 
 `else
 
-  reg [WIDTH-1:0] mem[0:DEPTH-1];
+  // Give the model every address the port can carry, so that no read passes its end
+  reg [WIDTH-1:0] mem[0:(1<<ADDR_W)-1];
   reg [WIDTH-1:0] rdata_reg;
 
   // Access the array, read data one cycle later
