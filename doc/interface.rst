@@ -771,14 +771,17 @@ tiles hold no pixels and read as zero. Tile t = 16j + i.
 The word of tile t is read at ``STS_WIN + 256t + 4w``. Other words read 0.
 The sums cannot overflow at the largest frame (5,376 × 8,192).
 
-The unit accumulates into one of two banks. When a frame's last pixel has
-been accumulated, its bank is published if no bank is published at that
+The unit accumulates into one of two banks. When a frame's last beat
+reaches the unit, its bank is published if no bank is published at that
 time: ``STS_INFO`` then shows the frame number with ``PUBLISHED`` set, and
 the window reads that bank. If a bank is still published, the new frame's
 statistics are discarded and ``STATUS.STS_OVERRUN`` is set. Writing 1 to
 ``STS_RELEASE`` clears ``PUBLISHED``, which lets the next frame publish. A
 release and a frame end in the same cycle are taken in that order, so the
-frame publishes. While no bank is published, the window reads 0. The
+frame publishes. ``STS_INFO`` and ``STATUS.STS_OVERRUN`` show the outcome
+one cycle after the decision, and a window read of a newly published bank
+waits until its last tile has been written. While no bank is published,
+the window reads 0. The
 pipeline never waits for firmware. ``FRAME_DONE`` of a frame is raised only
 after its statistics were published or discarded.
 

@@ -1,0 +1,163 @@
+Design review
+=============
+
+The architecture was reviewed before any design work by reviewers who had
+no part in it and got only the requirements and the plan. A second review
+of the plan followed. Each reviewer worked concrete cases through the plan
+and reported only faults that a case could show. The table keeps each
+fault, its severity, the fix that went into the architecture and the test
+that covers it. Test names are cases of ``dv/tests/suite.txt``, run by
+``make test``. A test marked "not written" belongs to a feature that is not
+built yet.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 64 × 8 frames back to back with 200 to 500 cycles of response
+       latency overflow a frame queue that is filled by the DMA, and a frame
+       with no plane never raises FRAME_DONE
+     - serious
+     - a frame entry is taken when the front end starts the frame, the
+       barrier waits for a free entry, and every burst carries its frame tag
+     - ``back_to_back``, ``back_to_back_no_planes``
+   * - the statistics bank swaps under firmware that is still reading it,
+       even before FRAME_DONE of the frame
+     - serious
+     - a bank is published only after firmware released the previous one,
+       otherwise the frame's statistics are discarded with
+       ``STS_OVERRUN``, and FRAME_DONE waits for the decision
+     - ``stats_slow_reader``
+   * - a reset of the block alone in the middle of a burst leaves the
+       interconnect expecting the rest of the burst
+     - serious
+     - ``aresetn`` resets all three interfaces, firmware stops with
+       ``CTRL.ENABLE`` and ``STATUS.IDLE``, and the block comes out of reset
+       disabled with every plane off
+     - ``reset_mid``, ``reset_mid_busy``, ``reset_mid_super``, ``disable_mid``
+   * - the latency budget left out burst arbitration, a 75 % input pace and
+       half resolution
+     - serious
+     - oldest-first arbitration and a ``BURST_AGE`` limit on how long a word
+       waits for its burst
+     - ``latency_*`` at full and 75 % pace, full and half resolution
+   * - zero padding after an ROI shift entered the results of real pixels
+       beside it
+     - serious
+     - the window units mirror at the last real column and row, and pad
+       pixels leave invalid
+     - ``uniform_*`` with odd and even ROI origins, ``roi_layout_*``
+   * - half-resolution calibration was evaluated at the wrong sensor
+       position
+     - serious
+     - a half-resolution pixel is evaluated at its block's top-left sensor
+       pixel
+     - not written (calibration grid)
+   * - lines with an odd number of beats overran the single-port line
+       buffers
+     - serious
+     - the last odd beat of a line is kept in flops
+     - ``odd_beats_68_*``, ``odd_beats_5324*``
+   * - the accuracy targets cannot hold on the 8-bit formats
+     - minor
+     - the targets apply to the 16-bit formats, and the 8-bit formats are
+       checked within one code
+     - every case with DoLP8 or AoLP8
+   * - the AoLP invalid code was also a valid angle
+     - minor
+     - the all-ones code is reserved and valid angles saturate below it
+     - ``aolp_invalid``, ``floor_black``
+   * - the ring slots moved when the output height changed
+     - minor
+     - a per-plane pitch register places the ring buffers
+     - ``half_change``
+   * - raw codes above full scale wrapped
+     - minor
+     - codes at or above full scale clamp and are marked saturated
+     - ``over_full_scale_10``, ``over_full_scale_8``
+   * - the frame barrier costs acceptance on back-to-back frames
+     - minor
+     - the throughput target is measured over one frame, or frames with at
+       least four lines of vertical blanking
+     - ``throughput_frames``
+   * - 16 outstanding bursts do not cover a 200-cycle response at W = 64
+     - minor
+     - none in the design; the specification states the limit
+     - not a test; stated in ``doc/interface.rst``
+   * - the grid spacing was limited to powers of two
+     - minor
+     - any integer spacing, with fractions from a constant reciprocal table
+     - not written (calibration grid)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - a large ROI origin (y0 = 2,304 at H = 4,608) makes the crop emit
+       thousands of pad lines after each frame, and the barrier then holds
+       the next frame off long enough to lose sensor data at 65 frames/s
+     - serious
+     - the barrier and the load of the active set move to the frame's first
+       kept line, so the next frame's first y0 lines are accepted and
+       dropped while the pad lines drain
+     - ``large_roi_back_to_back``
+   * - ``STATUS.IDLE`` never sets when the source stops in the middle of a
+       frame and firmware clears ``CTRL.ENABLE``
+     - serious
+     - clearing ``CTRL.ENABLE`` completes the open frame at once with pad
+       pixels
+     - ``disable_mid``
+   * - the first calibration cell of a frame is found with the previous
+       frame's geometry
+     - serious
+     - the search starts when the frame's active set is loaded
+     - not written (calibration grid)
+   * - the half-resolution output height was undefined for an odd H
+     - serious
+     - Hout = ⌈H/2⌉, the last block row completed by the mirror rule, in
+       every unit and the model
+     - ``half_change``, ``stats_half_odd``, ``random_mix_*`` at odd H
+   * - five planes at half resolution wait behind each other for longer
+       than the latency allowance
+     - serious
+     - ``BURST_AGE`` resets to 64 cycles, so bursts close early enough for
+       five planes to drain within the allowance
+     - ``latency_five_planes_half``
+
+Found in design
+---------------
+
+Work on the units found one more fault in the plan. It was worked through
+the same way and fixed before the unit landed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - statistics memories banked by tile column modulo 4 let a read and a
+       write-back two or three beats behind it meet on one single-port
+       memory at half resolution with fewer than 16 beats a line (for
+       example W = 96, where tile columns step by one or two beats)
+     - serious
+     - the tile memories are banked by column modulo 8, with both
+       statistics banks in each of the eight memories, and an assertion
+       checks that a read and a write never meet on one memory
+     - ``sts-unit`` half-resolution cases, ``stats_half_odd``
