@@ -116,7 +116,10 @@ Frame geometry
 --------------
 
 ``GEOM_SIZE`` gives the frame size W×H. W is 64 to 5,376 in steps of 4 and H
-is 8 to 8,192. Every line is W/4 beats. The geometry checker makes the input
+is 8 to 8,192. Every line is W/4 beats. A frame takes its geometry clamped
+into that range: W is rounded down to a multiple of 4 and kept within 64 to
+5,376, H within 8 to 8,192, and the ROI origin within the frame (X0 at most
+W − 1, Y0 at most H − 1). The registers read back the values written. The geometry checker makes the input
 exactly W×H while the block is enabled:
 
 .. list-table::

@@ -517,13 +517,36 @@ module dpl_reg_cfg (
     pitch_reg
   };
 
+  // Keep the geometry that a frame takes inside the specified range, so that
+  // no register value can stall the front end
+  function [GEOM_W-1:0] legal_geom;
+    input [GEOM_W-1:0] geom;
+    reg [`DPL_X_W-1:0] width;
+    reg [`DPL_Y_W-1:0] height;
+    reg [`DPL_X_W-1:0] x0;
+    reg [`DPL_Y_W-2:0] y0;
+    begin
+      {width, height, x0, y0} = geom;
+      width = {width[`DPL_X_W-1:2], 2'b00};
+      if (width < `DPL_X_W'd64) width = `DPL_X_W'd64;
+      else if (width > `DPL_X_W'd5376) width = `DPL_X_W'd5376;
+      if (height < `DPL_Y_W'd8) height = `DPL_Y_W'd8;
+      else if (height > `DPL_Y_W'd8192) height = `DPL_Y_W'd8192;
+      if (x0 >= width) x0 = width - 1'b1;
+      if ({1'b0, y0} >= height) y0 = height[`DPL_Y_W-2:0] - 1'b1;
+      legal_geom = {width, height, x0, y0};
+    end
+  endfunction
+
   // Take the shadow set at an accepted start of frame. A commit written in the
   // same cycle stays pending for the next frame.
   wire commit_go = strobed_data[`DPL_REG_COMMIT_GO_BIT];
   wire commit_write = wr_en && (wr_offset == `DPL_REG_COMMIT) && commit_go;
   wire take = fe_sof_accept && pending_reg;
   wire pending_next = commit_write || (pending_reg && !fe_sof_accept);
-  wire [SET_W-1:0] snapshot_next = take ? shadow_set : snapshot_reg;
+  wire [SET_W-1:0] snapshot_next = take ? {legal_geom(
+      shadow_set[SET_W-1-:GEOM_W]
+  ), shadow_set[SET_W-GEOM_W-1:0]} : snapshot_reg;
 
   // The shadow geometry as it stands after this cycle's write
   localparam SIZE_W = `DPL_X_W + `DPL_Y_W;
@@ -556,7 +579,7 @@ module dpl_reg_cfg (
       if (fe_frame_start) begin
         active_reg <= snapshot_next;
       end
-      nxt_geom_reg <= pending_next ? shadow_geom_next : snapshot_next[SET_W-1-:GEOM_W];
+      nxt_geom_reg <= pending_next ? legal_geom(shadow_geom_next) : snapshot_next[SET_W-1-:GEOM_W];
     end
   end
 

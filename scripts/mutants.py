@@ -144,8 +144,9 @@ def apply_mutant(row, folder):
         shutil.rmtree(folder)
     os.makedirs(folder)
     shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(folder, "rtl"))
-    for name in ("dv", "sw", "tools", "scripts", "syn", "Makefile"):
-        os.symlink(os.path.join(ROOT, name), os.path.join(folder, name))
+    for name in os.listdir(ROOT):
+        if name not in ("rtl", "build", "obj_dir") and not name.startswith("."):
+            os.symlink(os.path.join(ROOT, name), os.path.join(folder, name))
     path = os.path.join(folder, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")

@@ -2,6 +2,7 @@
 
 #include "dpl_model.h"
 #include "dpl_model_cal.h"
+#include "dpl_model_dpc.h"
 #include "dpl_model_edge.h"
 #include "dpl_model_rgb.h"
 
@@ -44,6 +45,12 @@ struct FrameConfig {
     uint32_t roi = regs.get(DPL_GEOM_ROI);
     x0 = (roi & DPL_GEOM_X0_MASK) >> DPL_GEOM_X0_SHIFT;
     y0 = (roi & DPL_GEOM_Y0_MASK) >> DPL_GEOM_Y0_SHIFT;
+
+    // Clamp the geometry into the specified range
+    width = std::min<uint32_t>(std::max<uint32_t>(width & ~3u, 64), 5376);
+    height = std::min<uint32_t>(std::max<uint32_t>(height, 8), 8192);
+    x0 = std::min<uint32_t>(x0, width - 1);
+    y0 = std::min<uint32_t>(y0, height - 1);
 
     uint32_t format = regs.get(DPL_FORMAT);
     switch ((format & DPL_FORMAT_BITS_MASK) >> DPL_FORMAT_BITS_SHIFT) {
@@ -389,13 +396,22 @@ void DplModel::State::compute(DplFrameOut& out) {
     }
   }
 
-  // Correct defects: not built yet, so pixels pass uncorrected
-
   // Mirror real coordinates from -2 to n + 1
   column_map.resize(real_width + 4);
   row_map.resize(real_height + 4);
   for (int32_t u = -2; u < real_width + 2; u++) column_map[u + 2] = mirror(u, real_width);
   for (int32_t u = -2; u < real_height + 2; u++) row_map[u + 2] = mirror(u, real_height);
+
+  // Correct defects before the demosaic
+  DplDpcArea area;
+  area.real_width = real_width;
+  area.real_height = real_height;
+  area.value = value.data();
+  area.saturated = saturated.data();
+  area.pad = checker_pad.data();
+  area.column_map = column_map.data();
+  area.row_map = row_map.data();
+  DplDpc::correct(DplDpcSetup::from_regs(out.regs), out.tables, width, height, c.x0, c.y0, area);
 
   // Demosaic and form Stokes codes with the frame's calibration
   const bool superpixel = c.demosaic == DPL_FORMAT_DMS_SUPER;

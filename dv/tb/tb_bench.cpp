@@ -374,7 +374,7 @@ void Bench::program() {
   uint32_t format = bits_code | layout_field(options_.mosaic) << DPL_FORMAT_LAYOUT_SHIFT |
                     options_.dms << DPL_FORMAT_DMS_SHIFT | (options_.half ? DPL_FORMAT_HALF : 0);
   write_register(DPL_GEOM_SIZE, options_.width | options_.height << DPL_GEOM_HEIGHT_SHIFT);
-  write_register(DPL_GEOM_ROI, options_.roi_x | options_.roi_y << DPL_GEOM_Y0_SHIFT);
+  write_register(DPL_GEOM_ROI, options_.roi_reg_x | options_.roi_reg_y << DPL_GEOM_Y0_SHIFT);
   write_register(DPL_FORMAT, format);
   write_register(DPL_BLACK_0_45, options_.black[0] | options_.black[1] << DPL_BLACK_HI_SHIFT);
   write_register(DPL_BLACK_90_135, options_.black[2] | options_.black[3] << DPL_BLACK_HI_SHIFT);
@@ -594,8 +594,10 @@ void Bench::check_frame(const DplFrameOut& frame) {
   const DplRegs& regs = frame.regs;
   const uint32_t ring = (frame.number - 1) % 3;
   const bool aborted = memory_.error_sent() && frame.number == error_frame_;
-  const uint32_t x0 = regs.get(DPL_GEOM_ROI) & DPL_GEOM_X0_MASK;
-  const uint32_t y0 = (regs.get(DPL_GEOM_ROI) & DPL_GEOM_Y0_MASK) >> DPL_GEOM_Y0_SHIFT;
+  // The block clamps an origin outside the frame to its last pixel
+  const uint32_t x0 = std::min<uint32_t>(regs.get(DPL_GEOM_ROI) & DPL_GEOM_X0_MASK, frame.width - 1);
+  const uint32_t y0 = std::min<uint32_t>((regs.get(DPL_GEOM_ROI) & DPL_GEOM_Y0_MASK) >> DPL_GEOM_Y0_SHIFT,
+                                         frame.height - 1);
   const uint32_t format_reg = regs.get(DPL_FORMAT);
   const bool half = (format_reg & DPL_FORMAT_HALF) &&
                     ((format_reg & DPL_FORMAT_DMS_MASK) >> DPL_FORMAT_DMS_SHIFT) == DPL_FORMAT_DMS_SUPER;
@@ -900,8 +902,9 @@ void Bench::check_exact(const DplFrameOut& frame, uint32_t format, uint32_t x, u
 }
 
 void Bench::check_truth(const DplFrameOut& frame, uint32_t format, uint32_t x, uint32_t y, uint32_t observed) {
-  const uint32_t x0 = frame.regs.get(DPL_GEOM_ROI) & DPL_GEOM_X0_MASK;
-  const uint32_t y0 = (frame.regs.get(DPL_GEOM_ROI) & DPL_GEOM_Y0_MASK) >> DPL_GEOM_Y0_SHIFT;
+  const uint32_t x0 = std::min<uint32_t>(frame.regs.get(DPL_GEOM_ROI) & DPL_GEOM_X0_MASK, frame.width - 1);
+  const uint32_t y0 = std::min<uint32_t>((frame.regs.get(DPL_GEOM_ROI) & DPL_GEOM_Y0_MASK) >> DPL_GEOM_Y0_SHIFT,
+                                         frame.height - 1);
   const bool half = frame.wout != frame.width;
   const uint32_t sensor_x = (half ? 2 * x : x) + x0;
   const uint32_t sensor_y = (half ? 2 * y : y) + y0;

@@ -1,5 +1,6 @@
 // Harness options
 
+#include <algorithm>
 #include "tb_options.h"
 
 #include <cstdio>
@@ -211,10 +212,11 @@ bool parse_options(int argc, char** argv, Options& options) {
                  options.height);
     return false;
   }
-  if (options.roi_x >= options.width || options.roi_y >= options.height) {
-    std::fprintf(stderr, "dpl_tb: ROI origin %u,%u is outside the frame\n", options.roi_x, options.roi_y);
-    return false;
-  }
+  // An origin outside the frame is written as given and clamped by the block
+  options.roi_reg_x = options.roi_x;
+  options.roi_reg_y = options.roi_y;
+  options.roi_x = std::min(options.roi_x, options.width - 1);
+  options.roi_y = std::min(options.roi_y, options.height - 1);
   if (options.no_planes) options.planes.clear();
   return true;
 }

@@ -28,6 +28,8 @@ struct Options {
   uint64_t seed = 1;
   uint32_t roi_x = 0;
   uint32_t roi_y = 0;
+  uint32_t roi_reg_x = 0;
+  uint32_t roi_reg_y = 0;
   double noise = 0.0;
   uint32_t defects = 0;
   uint32_t over = 0;
