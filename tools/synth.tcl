@@ -35,10 +35,10 @@ proc read_list {path} {
 }
 read_list $root/rtl/dpl_top.f
 read_rtl -top dpl_top -include $root/rtl -define DPL_ASAP7_MACROS {*}$sources
-read_sdc $root/syn/dpl_top.sdc
-
 # Keep the units apart, so that area and cells are reported for each
 set_keep_hierarchy dpl_reg dpl_fe dpl_dms dpl_cal dpl_pol dpl_map dpl_sts dpl_dma
+read_sdc $root/syn/dpl_top.sdc
+
 
 set_thread_count 8
 synthesize
