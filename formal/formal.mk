@@ -18,3 +18,22 @@ formal-dma:
 	  if [ $$status -ne 0 ]; then echo "formal-dma: $$task FAILED, log in $$log"; exit 1; fi; \
 	done
 	@echo "formal-dma: passed"
+
+.PHONY: formal-sts formal
+
+# Prove the statistics unit's same-bin merging and forwarding at a small size
+formal-sts:
+	@echo "formal-sts: checking same-bin merging and forwarding of dpl_sts"
+	@mkdir -p $(FORMAL_DIR)
+	@command -v sby >/dev/null || { echo "formal-sts: sby not found" >&2; exit 1; }
+	@for task in bmc cover; do \
+	  echo "formal-sts: running task $$task"; \
+	  log=$(CURDIR)/$(FORMAL_DIR)/sts_fwd_$$task.log; \
+	  (cd formal && sby -f -d $(CURDIR)/$(FORMAL_DIR)/sts_fwd_$$task dpl_sts_fwd.sby $$task) \
+	    > $$log 2>&1; status=$$?; \
+	  grep -E 'summary: (engine|  |unreached)|DONE' $$log; \
+	  if [ $$status -ne 0 ]; then echo "formal-sts: $$task FAILED, log in $$log"; exit 1; fi; \
+	done
+	@echo "formal-sts: passed"
+
+formal: formal-dma formal-sts
