@@ -6,6 +6,7 @@ BUILD ?= build
 
 include tools/flow.mk
 include dv/dv.mk
+include dv/coverage.mk
 include dv/model/model.mk
 include dv/unit/dms.mk
 include dv/unit/pol.mk

@@ -154,7 +154,6 @@ module dpl_reg (
   reg  [   FRAME_W-1:0] err_first_frame_reg;
   reg  [   FRAME_W-1:0] dma_err_frame_reg;
   reg  [   FRAME_W-1:0] frame_number_reg;
-  reg  [   FRAME_W-1:0] err_frame_reg;
   reg  [          31:0] frame_count_reg;
   reg  [          31:0] sat_count_reg;
   reg  [          31:0] clamp_count_reg;
@@ -408,14 +407,12 @@ module dpl_reg (
       err_first_code_reg  <= {`DPL_ERR_W{1'b0}};
       err_first_frame_reg <= {FRAME_W{1'b0}};
       dma_err_frame_reg   <= {FRAME_W{1'b0}};
-      err_frame_reg       <= {FRAME_W{1'b0}};
     end else begin
-      err_frame_reg <= frame_number_reg;
       err_geom_reg  <= err_geom_left | fe_err;
       err_dma_reg   <= err_dma_left || dma_err;
       if (err_new && !(|err_geom_left) && !err_dma_left) begin
         err_first_code_reg  <= err_lowest;
-        err_first_frame_reg <= err_frame_reg;
+        err_first_frame_reg <= (|fe_err) ? frame_number_reg : dma_err_frame;
       end
       if (dma_err) begin
         dma_err_frame_reg <= dma_err_frame;

@@ -57,8 +57,9 @@ module dpl_top_checker (
 
   // Quiet ports in reset
   // Start at the first edge in reset, because flops reset synchronously hold any value before it.
+  // The sequence samples aresetn at both edges, because $past holds a random value at the first edge.
   a_reset_quiet :
-  assert property (@(posedge aclk) !aresetn && $past(!aresetn) |-> !s_axis_video_tready && !s_axil_awready && !s_axil_wready
+  assert property (@(posedge aclk) !aresetn ##1 !aresetn |-> !s_axis_video_tready && !s_axil_awready && !s_axil_wready
                    && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid && !m_axi_awvalid
                    && !m_axi_wvalid && !irq)
   else $error("port active while aresetn is low");

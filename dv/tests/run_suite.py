@@ -51,7 +51,7 @@ def read_known(path, names):
     return known, problems
 
 
-def command_for(words, binary, seed):
+def command_for(words, binary, seed, coverage_dir=None, name=None):
     # Offset the case's seed by the run's seed
     words = list(words)
     if words[0].endswith("Vdpl_tb"):
@@ -62,7 +62,10 @@ def command_for(words, binary, seed):
     else:
         words += ["--seed", str(seed)]
     case_seed = words[words.index("--seed") + 1]
-    return words + ["+verilator+rand+reset+2", f"+verilator+seed+{case_seed}"]
+    words += ["+verilator+rand+reset+2", f"+verilator+seed+{case_seed}"]
+    if coverage_dir:
+        words.append(f"+verilator+coverage+file+{os.path.join(coverage_dir, name + '.dat')}")
+    return words
 
 
 def run_case(name, command, timeout, log_dir):
@@ -106,6 +109,7 @@ def main():
     parser.add_argument("--known", default=None)
     parser.add_argument("--logs", default="build/tests")
     parser.add_argument("--only", default=None, help="run the cases whose name matches this pattern")
+    parser.add_argument("--coverage-dir", default=None, help="write each case's coverage file here")
     args = parser.parse_args()
 
     cases, problems = read_suite(args.suite)
@@ -119,11 +123,14 @@ def main():
     if not os.access(args.binary, os.X_OK):
         problems.append(f"harness {args.binary} is missing")
     os.makedirs(args.logs, exist_ok=True)
+    if args.coverage_dir:
+        os.makedirs(args.coverage_dir, exist_ok=True)
 
     print(f"suite: {len(cases)} cases, seed {args.seed}, {args.jobs} jobs, {args.timeout:.0f} s each", flush=True)
     passed = failed = known_failed = 0
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_case, name, command_for(words, args.binary, args.seed), args.timeout, args.logs)
+        futures = [pool.submit(run_case, name, command_for(words, args.binary, args.seed, args.coverage_dir, name),
+                               args.timeout, args.logs)
                    for name, words in cases]
         for future in as_completed(futures):
             name, ok, why, elapsed, log_path = future.result()

@@ -1,0 +1,279 @@
+Test plan
+=========
+
+Dipolog-ISP is verified at the top level by a C++ harness that drives
+``dpl_tb`` through the simulator, checks every written word against the
+transaction-level reference model and measures the throughput and latency
+targets. Bound checkers carry the concurrent assertions. The statistics
+unit, the write DMA and the edge mode of the demosaic also have unit
+testbenches of their own in ``dv/unit/``. You run the top-level suite
+(``dv/tests/suite.txt``) with ``make test`` and the coverage run with
+``make coverage``.
+
+Features
+--------
+
+Case names are lines of ``dv/tests/suite.txt``. A name ending in ``*``
+stands for every case that starts with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - Feature
+     - Suite cases
+     - Unit testbenches
+   * - Requirements commands as typed
+     - ``req_malus_5328``, ``req_edges_defects``
+     - 
+   * - Geometry checker, each error code followed by clean frames
+     - ``geom_*``
+     - 
+   * - ROI crop and effective layout
+     - ``roi_layout_*``, ``min_frame_origin``, ``max_width``, ``max_height``,
+       ``tiny_real_*``, ``random_mix_*``
+     - 
+   * - Pixel conditioning (bit widths, black level, codes above full scale)
+     - ``floor_black``, ``over_full_scale_*``, ``uniform_*``
+     - 
+   * - Demosaic modes, borders and half resolution
+     - ``uniform_*``, ``odd_beats_*``, ``edge_ratio_*``, ``tiny_real_*``,
+       ``random_*``, ``half_change``
+     - ``dpl_dms_tb.cpp``
+   * - Calibration grid, including a first pixel beyond the first cell or the
+       last knot
+     - ``cal_grid*``, ``cal_roi_*``
+     - 
+   * - Floor, DoLP clamp and AoLP invalid code
+     - ``floor_black``, ``aolp_invalid``, ``rgb_floor_pad``
+     - 
+   * - Color map and plane packing
+     - ``rgb_*``
+     - 
+   * - Write DMA (bursts, 4 KB boundary, outstanding limit, error responses)
+     - ``back_to_back*``, ``err_resp_mid``, ``geom_early_err_resp``
+     - ``dpl_dma_tb.cpp``
+   * - Enable, commit and reset under traffic
+     - ``disable_mid``, ``commit_last_line``, ``half_change``, ``reset_mid*``,
+       ``shadow_without_commit``
+     - 
+   * - Table loads into the idle bank while a frame runs
+     - ``rgb_tone_swap``, ``cal_reload_last_line``, ``defect_reload_last_line``
+     - 
+   * - Tile statistics and bank release
+     - ``stats_*``
+     - ``dpl_sts_tb.cpp``
+   * - Throughput and latency targets
+     - ``throughput_*``, ``latency_*``, ``large_roi_back_to_back``
+     - 
+   * - RAM wrappers
+     - 
+     - ``dpl_sram_tb.sv``
+
+Coverage
+--------
+
+``make coverage`` builds the harness with Verilator line and user coverage
+in ``build/coverage/``, runs the whole suite with one coverage file for
+each case, merges the files and runs ``dv/coverage/report.py``. The report
+counts the files in ``rtl/`` only, per file and per unit, and fails when
+the line or branch coverage of the RTL is below 90 %, when a cover point
+below is missed, when a suite case fails outside the known issues, or when
+a file or section it needs can't be read.
+
+A line is coverable when a line or branch point of Verilator spans it, and
+it is covered when every such point was reached in at least one instance
+of its module. Each arm of an ``if`` or ``case`` is one branch. Lines
+listed in ``dv/coverage/exclusions.txt`` are left out of both counts, and
+every entry there gives its reason. An entry that no longer matches a
+measured line fails the report, so the list can't go stale.
+
+Cover points
+------------
+
+The cover points are ``cover property`` statements in
+``dv/checkers/dpl_cover.sv``, which is bound to ``dpl_top`` and sees only
+its ports and the wires between its units. The count is the number of
+``cover property`` statements of that name (numbered from ``_00`` where
+there are several), and each must be hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 48 20
+
+   * - Name
+     - Count
+     - Meaning
+     - Measured at
+   * - ``c_geom_short_line``
+     - 1
+     - geometry code 1 (``SHORT_LINE``) recorded
+     - ``fe_err``
+   * - ``c_geom_long_line``
+     - 1
+     - geometry code 2 (``LONG_LINE``) recorded
+     - ``fe_err``
+   * - ``c_geom_missing_eol``
+     - 1
+     - geometry code 3 (``MISSING_EOL``) recorded
+     - ``fe_err``
+   * - ``c_geom_early_sof``
+     - 1
+     - geometry code 4 (``EARLY_SOF``) recorded
+     - ``fe_err``
+   * - ``c_geom_extra_lines``
+     - 1
+     - geometry code 5 (``EXTRA_LINES``) recorded
+     - ``fe_err``
+   * - ``c_geom_no_sof``
+     - 1
+     - geometry code 6 (``NO_SOF``) recorded
+     - ``fe_err``
+   * - ``c_early_sof_error_response``
+     - 1
+     - an error response after an early start of frame
+     - ``fe_err``, ``m_axi_b*``
+   * - ``c_dms_bilinear``
+     - 1
+     - a frame leaves the demosaic in bilinear mode
+     - ``dms_sof``, ``act_dms``
+   * - ``c_dms_edge``
+     - 1
+     - a frame leaves the demosaic in edge mode
+     - ``dms_sof``, ``act_dms``
+   * - ``c_dms_super_full``
+     - 1
+     - a superpixel frame at full resolution
+     - ``dms_sof``, ``act_half``
+   * - ``c_dms_super_half``
+     - 1
+     - a superpixel frame at half resolution
+     - ``dms_sof``, ``act_half``
+   * - ``c_half_two_lanes``
+     - 1
+     - a half-resolution line ends on a beat of two lanes
+     - ``dms_mask``
+   * - ``c_bits_8``
+     - 1
+     - a frame of 8-bit input
+     - ``act_bits``
+   * - ``c_bits_10``
+     - 1
+     - a frame of 10-bit input
+     - ``act_bits``
+   * - ``c_bits_12``
+     - 1
+     - a frame of 12-bit input
+     - ``act_bits``
+   * - ``c_odd_beats``
+     - 1
+     - a frame whose lines have an odd number of beats
+     - ``act_width``
+   * - ``c_max_width``
+     - 1
+     - a frame 5,376 pixels wide
+     - ``act_width``
+   * - ``c_max_height``
+     - 1
+     - a frame 8,192 lines high
+     - ``act_height``
+   * - ``c_cal_grid``
+     - 1
+     - a frame calibrated from the grid (bypass off)
+     - ``act_cal_bypass``
+   * - ``c_odd_roi_layout``
+     - 24
+     - an odd x0 or y0 on each of the 24 orientation layouts
+     - ``act_layout``, ``act_x0``, ``act_y0``
+   * - ``c_dolp_clamp``
+     - 1
+     - a pixel with DoLP clamped to 1
+     - ``pol_clamp``
+   * - ``c_below_floor``
+     - 1
+     - a real pixel at or below the floor
+     - ``pol_floor``
+   * - ``c_pad_pixel``
+     - 1
+     - a pad pixel leaves the polarization unit
+     - ``pol_pad``
+   * - ``c_saturated``
+     - 1
+     - a saturated pixel leaves the polarization unit
+     - ``pol_sat``
+   * - ``c_aolp_near_0``
+     - 1
+     - a valid AoLP16 code below 0x0100
+     - ``pol_aolp``
+   * - ``c_aolp_near_180``
+     - 1
+     - a valid AoLP16 code from 0xFF00 (the wrap at 180°)
+     - ``pol_aolp``
+   * - ``c_fifo_space_low``
+     - 1
+     - the plane FIFOs run short of space and ``space_ok`` falls
+     - ``space_ok``
+   * - ``c_outstanding_16``
+     - 1
+     - 16 bursts outstanding at the memory port
+     - ``m_axi_aw*``, ``m_axi_b*``
+   * - ``c_split_4k``
+     - 1
+     - a burst of fewer than 16 beats ends on a 4 KB boundary inside a line
+     - ``m_axi_aw*``, plane registers
+   * - ``c_partial_strobes``
+     - 1
+     - a line's last word with part of its strobes
+     - ``m_axi_w*``
+   * - ``c_error_response``
+     - 1
+     - a ``SLVERR`` or ``DECERR`` response
+     - ``m_axi_bresp``
+   * - ``c_ring_wrap``
+     - 1
+     - a frame done in slot 0 after one done in slot 2
+     - ``dma_done_slot``
+   * - ``c_commit_last_line``
+     - 1
+     - ``COMMIT`` written while the last line of a frame comes in
+     - ``s_axil_*``, ``s_axis_video_tlast``
+   * - ``c_cal_write_in_frame``
+     - 1
+     - a calibration knot stored while a frame is in the pipeline
+     - ``cal_wr_en``
+   * - ``c_tone_write_in_frame``
+     - 1
+     - a tone table entry written while a frame is in the pipeline
+     - ``tone_wr_en``
+   * - ``c_defect_write_in_frame``
+     - 1
+     - a defect list entry written while a frame is in the pipeline
+     - ``dpc_wr_en``
+   * - ``c_disable_in_frame``
+     - 1
+     - ``CTRL.ENABLE`` cleared while a frame is in the pipeline
+     - ``cfg_enable``
+   * - ``c_reset_in_flight``
+     - 1
+     - ``aresetn`` low with bursts outstanding
+     - ``aresetn``, ``m_axi_aw*``, ``m_axi_b*``
+   * - ``c_irq``
+     - 1
+     - ``irq`` rises
+     - ``irq``
+   * - ``c_input_stall``
+     - 1
+     - the block holds ``s_axis_video_tready`` low against a valid beat
+     - ``s_axis_video_*``
+   * - ``c_sts_published``
+     - 1
+     - a statistics bank is published
+     - ``sts_published``
+   * - ``c_sts_release``
+     - 1
+     - firmware releases the published bank
+     - ``sts_release``
+   * - ``c_sts_overrun``
+     - 1
+     - a frame's statistics are discarded because a bank is still published
+     - ``sts_overrun``
