@@ -8,6 +8,7 @@
 #include "../../sw/dpl_regs.h"
 #include "dpl_model.h"
 #include "dpl_model_cal.h"
+#include "dpl_model_dpc.h"
 #include "dpl_model_edge.h"
 
 namespace {
@@ -1460,6 +1461,292 @@ void test_rgb() {
          "clamp flag may differ inside the band");
 }
 
+// Defect correction, read back through full-resolution superpixel at 12 bits
+
+uint32_t defect_entry(uint32_t x, uint32_t y) { return x | (y << DPL_DEFECT_Y_SHIFT); }
+
+struct DefectCase {
+  Setup setup;
+  DplTables tables;
+  std::vector<uint16_t> raw;
+  uint32_t bank = 0;
+
+  explicit DefectCase(uint32_t level = 1000) {
+    setup.demosaic = DPL_FORMAT_DMS_SUPER;
+    uint32_t uniform[4] = {level, level, level, level};
+    raw = scene(setup, uniform);
+  }
+
+  void set(uint32_t x, uint32_t y, uint16_t code) { raw[y * setup.width + x] = code; }
+
+  void list(const std::vector<uint32_t>& entries, uint32_t bank = 0) {
+    for (size_t k = 0; k < entries.size(); k++) tables.defect[bank][k] = entries[k];
+  }
+
+  DplFrameOut run(uint32_t count, bool static_en, bool dynamic_en, uint32_t hot = 4095, uint32_t cold = 4095) {
+    DplRegs regs = setup.regs();
+    regs.set(DPL_DPC, (static_en ? DPL_DPC_STATIC_EN : 0) | (dynamic_en ? DPL_DPC_DYNAMIC_EN : 0) |
+                          (bank ? DPL_DPC_BANK : 0) | (count << DPL_DPC_COUNT_SHIFT));
+    regs.set(DPL_DPC_THRESH, (hot << DPL_DPC_HOT_SHIFT) | (cold << DPL_DPC_COLD_SHIFT));
+    DplModel model;
+    model.set_next_config(regs, tables);
+    model.set_enable(true);
+    push_lines(model, raw, setup.width, 0, setup.height, true);
+    DplFrameOut frame;
+    expect(model.pop_frame(frame), "defect frame produced");
+    return frame;
+  }
+
+  // Corrected 12-bit value of output pixel (x, y)
+  int32_t value(const DplFrameOut& frame, uint32_t x, uint32_t y) const {
+    return at(frame, x, y).intensity[setup.orientation(x + setup.x0, y + setup.y0)] / 4;
+  }
+};
+
+// Set the eight same-orientation neighbors of (x, y), row by row
+void set_ring(DefectCase& c, uint32_t x, uint32_t y, const int32_t ring[8]) {
+  int k = 0;
+  for (int dy = -2; dy <= 2; dy += 2)
+    for (int dx = -2; dx <= 2; dx += 2)
+      if (dx != 0 || dy != 0) c.set(x + dx, y + dy, static_cast<uint16_t>(ring[k++]));
+}
+
+void test_defects() {
+  std::printf("defect correction\n");
+  DplFrameOut frame;
+
+  std::printf("  median of eight\n");
+  expect_equal(DplDpc::median({5, 1, 4, 2, 8, 7, 3, 6}), 4, "median of 1..8 rounds 4.5 down");
+  expect_equal(DplDpc::median({9, 9, 9, 9, 0, 0, 0, 0}), 4, "median of four 0 and four 9");
+  expect_equal(DplDpc::median({4095, 4095, 4095, 4095, 4095, 4095, 4095, 4094}), 4095, "median at full scale");
+  {
+    DefectCase c;
+    const int32_t ring[8] = {100, 700, 300, 900, 200, 800, 401, 600};
+    set_ring(c, 10, 4, ring);
+    c.set(10, 4, 3000);
+    c.list({defect_entry(10, 4)});
+    frame = c.run(1, true, false);
+    expect_equal(c.value(frame, 10, 4), 500, "listed pixel takes floor((401 + 600) / 2)");
+    expect_equal(c.value(frame, 11, 4), 1000, "other orientation unchanged");
+    expect(!at(frame, 10, 4).sat, "no saturated neighbor, no flag");
+    frame = c.run(1, false, false);
+    expect_equal(c.value(frame, 10, 4), 3000, "both enables off: listed pixel passes");
+    frame = c.run(1, false, true);
+    expect_equal(c.value(frame, 10, 4), 3000, "dynamic only: 3000 over a 900 maximum is not hot at 4095");
+  }
+
+  std::printf("  hot and cold thresholds\n");
+  {
+    const int32_t ring[8] = {990, 995, 1000, 1000, 1002, 1005, 1008, 1010};
+    const struct {
+      uint16_t code;
+      int32_t expected;
+      const char* what;
+    } cases[] = {
+        {1110, 1110, "hot: 100 over the maximum at HOT 100 stays"},
+        {1111, 1001, "hot: 101 over the maximum is replaced"},
+        {940, 940, "cold: 50 under the minimum at COLD 50 stays"},
+        {939, 1001, "cold: 51 under the minimum is replaced"},
+    };
+    for (const auto& test : cases) {
+      DefectCase c;
+      set_ring(c, 20, 4, ring);
+      c.set(20, 4, test.code);
+      frame = c.run(0, false, true, 100, 50);
+      expect_equal(c.value(frame, 20, 4), test.expected, test.what);
+      frame = c.run(0, true, false, 100, 50);
+      expect_equal(c.value(frame, 20, 4), test.code, std::string("static only: ") + test.what);
+    }
+    DefectCase c;
+    c.set(20, 4, 4095);
+    frame = c.run(0, false, true, 0, 0);
+    expect(c.value(frame, 20, 4) == 4095 && at(frame, 20, 4).sat, "saturated pixel is never hot");
+    c.set(20, 4, 0);
+    frame = c.run(0, false, true);
+    expect_equal(c.value(frame, 20, 4), 0, "reset thresholds: nothing is cold");
+  }
+
+  std::printf("  saturated pixels beside defects\n");
+  {
+    DefectCase c;
+    const int32_t ring[8] = {1000, 1000, 1000, 1000, 5000, 1000, 1000, 1000};
+    set_ring(c, 10, 4, ring);
+    c.set(10, 4, 0);
+    c.list({defect_entry(10, 4)});
+    frame = c.run(1, true, false);
+    expect(c.value(frame, 10, 4) == 1000 && at(frame, 10, 4).sat, "saturated neighbor enters the median and the flag");
+
+    DefectCase d;
+    d.set(11, 4, 4095);
+    d.set(10, 5, 6000);
+    d.set(10, 4, 4095);
+    d.list({defect_entry(10, 4)});
+    frame = d.run(1, true, true, 0, 0);
+    expect_equal(d.value(frame, 10, 4), 1000, "saturated listed pixel is replaced");
+    expect(d.value(frame, 11, 4) == 4095 && d.value(frame, 10, 5) == 4095, "unlisted saturated pixels stay");
+    expect(at(frame, 10, 4).sat, "block keeps the flags of its other saturated pixels");
+
+    DefectCase e;
+    e.set(30, 4, 4095);
+    e.set(31, 4, 4095);
+    e.list({defect_entry(30, 4)});
+    frame = e.run(1, true, false);
+    expect(e.value(frame, 30, 4) == 1000 && e.value(frame, 31, 4) == 4095,
+           "listed pixel beside a saturated one of another orientation");
+    e.set(31, 4, 1000);
+    frame = e.run(1, true, false);
+    expect(!at(frame, 30, 4).sat, "replaced saturated pixel drops its own flag");
+  }
+
+  std::printf("  frame and ROI edges\n");
+  {
+    DefectCase c;
+    c.set(2, 0, 100);
+    c.set(0, 2, 200);
+    c.set(2, 2, 300);
+    c.set(0, 0, 3000);
+    c.set(63, 7, 3000);
+    c.set(61, 7, 3500);
+    c.list({defect_entry(0, 0), defect_entry(63, 7)});
+    frame = c.run(2, true, false);
+    expect_equal(c.value(frame, 0, 0), 250, "corner (0, 0): mirrored neighbors 100, 200, 300 x 4");
+    expect_equal(c.value(frame, 63, 7), 1000, "corner (63, 7): mirrored neighbors");
+
+    DefectCase r;
+    r.setup.x0 = 1;
+    r.setup.y0 = 1;
+    r.set(61, 5, 100);
+    r.set(63, 5, 200);
+    r.set(61, 7, 300);
+    r.set(63, 7, 3000);
+    r.set(1, 1, 0);
+    r.list({defect_entry(1, 1), defect_entry(63, 7)});
+    frame = r.run(2, true, false);
+    expect_equal(r.value(frame, 62, 6), 150, "last real pixel of the ROI: 100 x 4, 200 x 2, 300 x 2");
+    expect_equal(r.value(frame, 0, 0), 1000, "first real pixel of the ROI");
+    expect(at(frame, 63, 6).pad && at(frame, 0, 7).pad, "crop pads stay pad");
+
+    DefectCase n;
+    n.setup.x0 = 62;
+    n.set(62, 2, 100);
+    n.set(62, 6, 300);
+    n.set(62, 4, 4000);
+    frame = n.run(0, false, true, 0, 0);
+    expect_equal(n.value(frame, 0, 4), 4000, "two real columns: the pixel is its own neighbor, never hot");
+    n.list({defect_entry(62, 4)});
+    frame = n.run(1, true, false);
+    expect_equal(n.value(frame, 0, 4), 300, "two real columns: listed pixel takes a median with itself");
+  }
+
+  std::printf("  adjacent defects\n");
+  {
+    DefectCase c;
+    for (uint32_t x : {8u, 10u, 12u}) c.set(x, 2, 3000);
+    c.set(8, 4, 3000);
+    c.set(10, 4, 3000);
+    c.list({defect_entry(8, 2), defect_entry(10, 2), defect_entry(12, 2), defect_entry(8, 4), defect_entry(10, 4)});
+    frame = c.run(5, true, false);
+    expect_equal(c.value(frame, 10, 4), 2000, "neighbors keep their uncorrected 3000");
+    expect_equal(c.value(frame, 10, 2), 2000, "(10, 2) also sees four uncorrected neighbors");
+    expect_equal(c.value(frame, 12, 2), 1000, "(12, 2) sees two");
+
+    DefectCase d;
+    for (uint32_t x = 8; x < 12; x++) d.set(x, 4, static_cast<uint16_t>(3000 + x));
+    d.list({defect_entry(8, 4), defect_entry(9, 4), defect_entry(10, 4), defect_entry(11, 4), defect_entry(12, 4)});
+    d.set(12, 4, 3012);
+    frame = d.run(5, true, false);
+    bool all = true;
+    for (uint32_t x = 8; x <= 12; x++) all = all && d.value(frame, x, 4) == 1000;
+    expect(all, "four defects in one beat and one in the next are all replaced");
+  }
+
+  std::printf("  list walk\n");
+  {
+    DefectCase c;
+    for (uint32_t x = 8; x < 12; x++) c.set(x, 4, 3000);
+    c.list({defect_entry(8, 4), defect_entry(8, 4), defect_entry(9, 4), defect_entry(10, 4), defect_entry(11, 4)});
+    frame = c.run(5, true, false);
+    expect(c.value(frame, 8, 4) == 1000 && c.value(frame, 10, 4) == 1000, "equal entries both taken in one beat");
+    expect_equal(c.value(frame, 11, 4), 3000, "fifth entry of a beat is taken behind the walk");
+
+    DefectCase u;
+    u.set(20, 5, 3000);
+    u.set(20, 2, 3000);
+    u.set(40, 6, 3000);
+    u.list({defect_entry(20, 5), defect_entry(20, 2), defect_entry(40, 6)});
+    frame = u.run(3, true, false);
+    expect_equal(u.value(frame, 20, 5), 1000, "unsorted: the first entry is marked");
+    expect_equal(u.value(frame, 20, 2), 3000, "unsorted: an entry held back past its beat is lost");
+    expect_equal(u.value(frame, 40, 6), 1000, "unsorted: later entries resume");
+
+    DefectCase o;
+    o.set(20, 2, 3000);
+    o.set(30, 2, 3000);
+    o.list({defect_entry(20, 2), defect_entry(30, 2), defect_entry(40, 6)});
+    o.list({defect_entry(20, 2)});
+    frame = o.run(0, true, false);
+    expect_equal(o.value(frame, 20, 2), 3000, "COUNT 0 takes no entry");
+    o.bank = 1;
+    frame = o.run(2, true, false);
+    expect_equal(o.value(frame, 20, 2), 3000, "BANK 1 holds no list");
+    o.bank = 0;
+    frame = o.run(2, true, false);
+    expect(o.value(frame, 20, 2) == 1000 && o.value(frame, 30, 2) == 1000,
+           "COUNT beyond the new list uses the entry left from the earlier one");
+    o.tables.defect[0][1] = defect_entry(10, 1);
+    frame = o.run(2, true, false);
+    expect_equal(o.value(frame, 30, 2), 3000, "a stale entry behind the walk marks nothing");
+
+    std::vector<uint32_t> list(4096);
+    for (uint32_t k = 0; k < 4096; k++) list[k] = defect_entry(k % 64, k / 64);
+    const std::vector<uint8_t> full = DplDpc::walk(list, 4096, 64, 80, 0);
+    const std::vector<uint8_t> beyond = DplDpc::walk(list, 5000, 64, 80, 0);
+    const std::vector<uint8_t> short_list = DplDpc::walk(list, 4095, 64, 80, 0);
+    expect(full[63 * 64 + 63] == 1 && full[64 * 64] == 0, "4,096 sorted entries all marked");
+    expect(full == beyond, "COUNT above 4,096 acts as 4,096");
+    expect(short_list[63 * 64 + 63] == 0 && short_list[63 * 64 + 62] == 1, "COUNT 4,095 leaves the last entry");
+    expect_equal(DplDpcSetup::from_regs([] {
+                   DplRegs r = DplRegs::reset_values();
+                   r.set(DPL_DPC, DPL_DPC_COUNT_MASK);
+                   return r;
+                 }()).count, 4096, "COUNT 8,191 is limited to 4,096");
+
+    std::vector<uint32_t> ahead = {defect_entry(5, 0), defect_entry(6, 0), defect_entry(7, 0), defect_entry(8, 0),
+                                   defect_entry(1, 1), defect_entry(70, 1), defect_entry(2, 2)};
+    const std::vector<uint8_t> roi = DplDpc::walk(ahead, 7, 64, 8, 1);
+    expect(roi[1 * 64 + 1] == 0, "entries above y0 take the first beat of row y0");
+    expect(roi[2 * 64 + 2] == 1, "an entry past the width is taken behind the walk at the next row");
+  }
+
+  std::printf("  padded pixels\n");
+  {
+    DefectCase c;
+    c.set(6, 2, 3000);
+    c.set(10, 2, 3000);
+    c.set(20, 2, 3000);
+    c.set(6, 6, 3000);
+    c.set(14, 6, 3000);
+    c.list({defect_entry(6, 2), defect_entry(10, 2), defect_entry(20, 2), defect_entry(40, 4), defect_entry(6, 6),
+            defect_entry(14, 6)});
+    DplRegs regs = c.setup.regs();
+    regs.set(DPL_DPC, DPL_DPC_STATIC_EN | DPL_DPC_DYNAMIC_EN | (6u << DPL_DPC_COUNT_SHIFT));
+    regs.set(DPL_DPC_THRESH, 0);
+    DplModel model;
+    model.set_next_config(regs, c.tables);
+    model.set_enable(true);
+    push_lines(model, c.raw, 64, 0, 4, true);
+    for (uint32_t b = 0; b < 3; b++) model.push_beat(beat_of(c.raw, 64, 4, b, false, b == 2));
+    push_lines(model, c.raw, 64, 5, 8, false);
+    expect(model.pop_frame(frame), "frame with a short line");
+    expect(at(frame, 12, 4).pad && at(frame, 40, 4).pad, "line 4 padded from pixel 12");
+    expect_equal(c.value(frame, 6, 2), 1000, "real neighbors only: replaced");
+    expect_equal(c.value(frame, 10, 2), 3000, "a padded neighbor blocks the correction");
+    expect_equal(c.value(frame, 20, 2), 3000, "padded neighbor blocks a listed pixel too");
+    expect_equal(c.value(frame, 6, 6), 1000, "listed pixel below real pixels of the short line");
+    expect_equal(c.value(frame, 14, 6), 3000, "listed pixel below padded pixels is not corrected");
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -1470,6 +1757,7 @@ int main() {
   test_encoding();
   test_edge();
   test_rgb();
+  test_defects();
   test_tile_grid();
   test_tile_sums();
   test_tile_exclusions();

@@ -396,20 +396,23 @@ void Bench::program() {
 
 void Bench::load_defects() {
   // Load the defect list into the idle bank and turn correction on
-  const std::vector<uint32_t>& defects = scene_.defects();
+  const std::vector<uint32_t>& entries = scene_.defect_entries();
+  const std::vector<uint32_t>& earlier = scene_.earlier_entries();
   uint32_t bank = (regs_.get(DPL_DPC) & DPL_DPC_BANK) ? 0 : 1;
-  if (tables_.defect[bank].size() < defects.size()) tables_.defect[bank].resize(defects.size());
-  for (size_t k = 0; k < defects.size(); ++k) {
-    uint32_t x = defects[k] % options_.width;
-    uint32_t y = defects[k] / options_.width;
-    uint32_t entry = x | y << DPL_DEFECT_Y_SHIFT;
-    write(DPL_DEFECT_ENTRY(k), entry);
-    tables_.defect[bank][k] = entry;
+  if (tables_.defect[bank].size() < std::max(entries.size(), earlier.size()))
+    tables_.defect[bank].resize(std::max(entries.size(), earlier.size()));
+  for (size_t k = 0; k < earlier.size(); ++k) {
+    write(DPL_DEFECT_ENTRY(k), earlier[k]);
+    tables_.defect[bank][k] = earlier[k];
   }
-  write_register(DPL_DPC, DPL_DPC_STATIC_EN | DPL_DPC_DYNAMIC_EN | (bank ? DPL_DPC_BANK : 0) |
-                              static_cast<uint32_t>(defects.size()) << DPL_DPC_COUNT_SHIFT);
-  uint32_t threshold = 256;
-  write_register(DPL_DPC_THRESH, threshold | threshold << DPL_DPC_COLD_SHIFT);
+  for (size_t k = 0; k < entries.size(); ++k) {
+    write(DPL_DEFECT_ENTRY(k), entries[k]);
+    tables_.defect[bank][k] = entries[k];
+  }
+  write_register(DPL_DPC, (options_.dpc_static ? DPL_DPC_STATIC_EN : 0) |
+                              (options_.dpc_dynamic ? DPL_DPC_DYNAMIC_EN : 0) | (bank ? DPL_DPC_BANK : 0) |
+                              scene_.defect_count() << DPL_DPC_COUNT_SHIFT);
+  write_register(DPL_DPC_THRESH, options_.dpc_hot << DPL_DPC_HOT_SHIFT | options_.dpc_cold << DPL_DPC_COLD_SHIFT);
 }
 
 void Bench::load_grid() {
@@ -623,6 +626,11 @@ void Bench::check_frame(const DplFrameOut& frame) {
   last_clamp_free_ = clamp_free;
 
   const bool truth_valid = options_.width - x0 > 1 && options_.height - y0 > 1 && options_.cal_knots_x == 0;
+
+  // Skip the truth in the first frame of a padding fault, because its zero pad pixels inside the real area
+  // feed their neighbors' windows
+  const bool checker_padded =
+      (options_.fault == Fault::short_line || options_.fault == Fault::early_sof) && frame.number == 1;
   auto accepts = accept_cycles_.find(frame.number & 0xFFFF);
   bool timing = measure_latency_ && accepts != accept_cycles_.end();
   const uint32_t beats = options_.width / 4;
@@ -691,7 +699,8 @@ void Bench::check_frame(const DplFrameOut& frame) {
         }
 
         // Against the true light of uniform regions, where the mirror keeps the mosaic phase
-        if (options_.width - x0 > 1 && options_.height - y0 > 1 && scene_.uniform_at(sensor_x, sensor_y, x0, y0)) {
+        if (!checker_padded && options_.width - x0 > 1 && options_.height - y0 > 1 &&
+            scene_.uniform_at(sensor_x, sensor_y, x0, y0)) {
           int64_t stokes[3];
           if (truth_valid) check_truth(frame, plane.format, x, y, observed);
           if (exact_stokes(frame, sensor_x, sensor_y, stokes)) check_exact(frame, plane.format, x, y, observed, stokes);
@@ -749,9 +758,9 @@ void Bench::check_frame(const DplFrameOut& frame) {
 }
 
 int64_t Bench::count_saturated(const DplFrameOut& frame) const {
-  // Recount only where the frame is the scene as rendered, without geometry faults or changes
+  // Recount only where the frame is the scene as rendered, without geometry faults, changes or defects
   if (options_.fault != Fault::none || options_.reset_mid || options_.disable_mid || options_.commit_last_line ||
-      options_.noise > 0.0 || options_.dms == DPL_FORMAT_DMS_EDGE)
+      options_.noise > 0.0 || options_.dms == DPL_FORMAT_DMS_EDGE || options_.defects > 0)
     return -1;
   std::vector<uint16_t> raw;
   scene_.frame(frame.number - 1, raw);
@@ -1121,6 +1130,13 @@ void Bench::final_checks() {
   if (memory_.error_sent() && !(expected & DPL_ERR_DMA_RESP)) fail("the model missed the error response");
   uint32_t first = read(DPL_ERR_FIRST);
   if (first != model_.err_first()) fail("ERR_FIRST 0x%08x, the model 0x%08x", first, model_.err_first());
+
+  // Clear the error bits, which are write-one-to-clear
+  if (errors != 0) {
+    write(DPL_ERR, errors);
+    uint32_t cleared = read(DPL_ERR);
+    if (cleared != 0) fail("ERR reads 0x%03x after writing 0x%03x to clear it", cleared, errors);
+  }
   if (options_.err_resp && !memory_.error_sent()) fail("the error response was never sent");
   if (commits_taken_ == 0 && commits_ > 0) fail("COMMIT_TAKEN never raised");
 

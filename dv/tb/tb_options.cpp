@@ -130,7 +130,19 @@ bool parse_options(int argc, char** argv, Options& options) {
     } else if (name == "--noise") {
       ok = to_double(value, options.noise) && options.noise >= 0.0;
     } else if (name == "--defects") {
-      ok = to_uint(value, options.defects);
+      ok = to_uint(value, options.defects) && options.defects <= 4096;
+    } else if (name == "--defect-list") {
+      options.defect_list = value;
+      ok = value == "random" || value == "unsorted" || value == "cluster" || value == "beat" || value == "edges";
+    } else if (name == "--defect-count") {
+      ok = to_uint(value, options.defect_count) && options.defect_count <= 8191;
+    } else if (name == "--dpc") {
+      options.dpc_static = value == "static" || value == "both";
+      options.dpc_dynamic = value == "dynamic" || value == "both";
+      ok = options.dpc_static || options.dpc_dynamic;
+    } else if (name == "--dpc-thresh") {
+      ok = parse_pair(value, options.dpc_hot, options.dpc_cold) && options.dpc_hot <= 4095 &&
+           options.dpc_cold <= 4095;
     } else if (name == "--over") {
       ok = to_uint(value, options.over);
     } else if (name == "--frames") {
@@ -178,6 +190,12 @@ bool parse_options(int argc, char** argv, Options& options) {
       else ok = false;
     } else if (name == "--gain") {
       ok = to_uint(value, options.map_gain) && options.map_gain <= 255;
+    } else if (name == "--fault-line") {
+      uint32_t line = 0;
+      ok = to_uint(value, line);
+      options.fault_line = static_cast<int>(line);
+    } else if (name == "--fault-beats") {
+      ok = to_uint(value, options.fault_beats) && options.fault_beats >= 1;
     } else if (name == "--dms-ratio") {
       uint32_t ratio = 0;
       ok = to_uint(value, ratio) && ratio <= 255;
@@ -217,6 +235,10 @@ bool parse_options(int argc, char** argv, Options& options) {
   options.roi_reg_y = options.roi_y;
   options.roi_x = std::min(options.roi_x, options.width - 1);
   options.roi_y = std::min(options.roi_y, options.height - 1);
+  if (options.fault_line >= static_cast<int>(options.height)) {
+    std::fprintf(stderr, "dpl_tb: fault line %d is outside the frame\n", options.fault_line);
+    return false;
+  }
   if (options.no_planes) options.planes.clear();
   return true;
 }

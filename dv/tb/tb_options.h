@@ -32,6 +32,12 @@ struct Options {
   uint32_t roi_reg_y = 0;
   double noise = 0.0;
   uint32_t defects = 0;
+  std::string defect_list = "random";
+  uint32_t defect_count = 0;
+  bool dpc_static = true;
+  bool dpc_dynamic = true;
+  uint32_t dpc_hot = 256;
+  uint32_t dpc_cold = 256;
   uint32_t over = 0;
   uint32_t frames = 1;
   uint32_t black[4] = {0, 0, 0, 0};
@@ -56,6 +62,8 @@ struct Options {
   uint32_t map_gain = 24;
   uint32_t map_shift = 7;
   int dms_ratio = -1;
+  int fault_line = -1;
+  uint32_t fault_beats = 0;
 };
 
 // Parse the command line; returns false and prints the reason on a bad option

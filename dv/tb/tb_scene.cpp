@@ -5,6 +5,8 @@
 #include <algorithm>
 #include <cmath>
 
+#include "dpl_model_dpc.h"
+#include "dpl_regs.h"
 #include "tb_random.h"
 
 namespace {
@@ -116,15 +118,50 @@ Scene::Scene(const Options& options)
       base_[y * width_ + x] = static_cast<uint16_t>(std::clamp(std::lround(raw), 0l, static_cast<long>(full_scale_)));
     }
 
-  // Place defects and codes above full scale
+  // Place defects in the chosen pattern, each position once, alternately full scale and zero
   dirty_.assign(width_ * height_, 0);
-  for (uint32_t k = 0; k < options.defects; ++k) {
-    uint32_t position = static_cast<uint32_t>(random.range(0, width_ * height_ - 1));
-    if (std::find(defect_list_.begin(), defect_list_.end(), position) != defect_list_.end()) continue;
-    defect_list_.push_back(position);
-    base_[position] = (k % 2) ? 0 : static_cast<uint16_t>(full_scale_);
+  const uint32_t wanted = std::min(options.defects, width_ * height_);
+  std::vector<uint8_t> listed(width_ * height_, 0);
+  auto place = [&](uint32_t x, uint32_t y, uint32_t k) {
+    if (x >= width_ || y >= height_ || defect_list_.size() >= wanted || listed[y * width_ + x]) return;
+    listed[y * width_ + x] = 1;
+    defect_list_.push_back(y * width_ + x);
+    base_[y * width_ + x] = (k % 2) ? 0 : static_cast<uint16_t>(full_scale_);
+  };
+  const std::string& pattern = options.defect_list;
+  for (uint32_t k = 0; defect_list_.size() < wanted && k < 64 * wanted; ++k) {
+    if (pattern == "cluster") {
+      uint32_t x = static_cast<uint32_t>(random.range(0, width_ - 1));
+      uint32_t y = static_cast<uint32_t>(random.range(0, height_ - 1));
+      for (uint32_t j = 0; j < 9; ++j) place(x + j % 3, y + j / 3, static_cast<uint32_t>(defect_list_.size()));
+    } else if (pattern == "beat") {
+      uint32_t x = 4 * static_cast<uint32_t>(random.range(0, width_ / 4 - 1));
+      uint32_t y = static_cast<uint32_t>(random.range(0, height_ - 1));
+      for (uint32_t lane = 0; lane < 4; ++lane) place(x + lane, y, lane);
+    } else if (pattern == "edges") {
+      const uint32_t columns[6] = {0, 1, options.roi_x, options.roi_x + 1, width_ - 2, width_ - 1};
+      const uint32_t rows[6] = {0, 1, options.roi_y, options.roi_y + 1, height_ - 2, height_ - 1};
+      uint32_t pick = static_cast<uint32_t>(random.range(0, 5));
+      if (random.chance(0.5))
+        place(columns[pick], static_cast<uint32_t>(random.range(0, height_ - 1)), k);
+      else
+        place(static_cast<uint32_t>(random.range(0, width_ - 1)), rows[pick], k);
+    } else {
+      uint32_t position = static_cast<uint32_t>(random.range(0, width_ * height_ - 1));
+      place(position % width_, position / width_, k);
+    }
   }
   std::sort(defect_list_.begin(), defect_list_.end());
+
+  // Write the list in raster order, or with some pairs swapped for an unsorted list
+  for (uint32_t position : defect_list_)
+    defect_entries_.push_back(position % width_ | (position / width_) << DPL_DEFECT_Y_SHIFT);
+  if (pattern == "unsorted" && defect_entries_.size() > 1)
+    for (size_t swaps = 0; swaps < std::max<size_t>(1, defect_entries_.size() / 8); ++swaps)
+      std::swap(defect_entries_[random.range(0, defect_entries_.size() - 1)],
+                defect_entries_[random.range(0, defect_entries_.size() - 1)]);
+
+  // Place codes above full scale
   for (uint32_t k = 0; k < options.over; ++k) {
     uint32_t position = static_cast<uint32_t>(random.range(0, width_ * height_ - 1));
     over_list_.push_back(position);
@@ -132,19 +169,58 @@ Scene::Scene(const Options& options)
     dirty_[position] = 1;
   }
 
-  // Keep defects out of the truth where their own window spans two regions
+  // Draw an earlier list for COUNT beyond the written entries. Its tail stays in the bank, so
+  // place the tail past the last defect, where the walk can still reach it.
+  const uint32_t count = std::max<uint32_t>(options.defect_count, static_cast<uint32_t>(defect_entries_.size()));
+  if (options.defect_count > defect_entries_.size()) {
+    const uint32_t last = defect_list_.empty() ? 0 : defect_list_.back() + 1;
+    const uint32_t first = last < width_ * height_ ? last : 0;
+    std::vector<uint32_t> earlier;
+    for (uint32_t k = 0; k < std::min<uint32_t>(count, 4096); ++k)
+      earlier.push_back(static_cast<uint32_t>(random.range(k < defect_entries_.size() ? 0 : first, width_ * height_ - 1)));
+    std::sort(earlier.begin() + std::min(earlier.size(), defect_entries_.size()), earlier.end());
+    for (uint32_t position : earlier) {
+      earlier_entries_.push_back(position % width_ | (position / width_) << DPL_DEFECT_Y_SHIFT);
+      dirty_[position] = 1;
+    }
+  }
+
+  // Keep defects out of the truth where the list walk misses them, another defect
+  // is near, or their own window spans two regions
+  std::vector<uint32_t> effective = earlier_entries_;
+  effective.resize(std::max(effective.size(), defect_entries_.size()));
+  std::copy(defect_entries_.begin(), defect_entries_.end(), effective.begin());
+  const std::vector<uint8_t> marked =
+      DplDpc::walk(effective, options.dpc_static ? count : 0, width_, height_, options.roi_y);
   if (!patch_map_.empty())
     for (uint32_t position : defect_list_) {
       int x = static_cast<int>(position % width_);
       int y = static_cast<int>(position / width_);
+      if (!marked[position] || options.fault != Fault::none || options.disable_mid) dirty_[position] = 1;
       for (int dy = -2; dy <= 2; ++dy)
         for (int dx = -2; dx <= 2; ++dx) {
           int nx = x + dx;
           int ny = y + dy;
           if (nx < 0 || ny < 0 || nx >= static_cast<int>(width_) || ny >= static_cast<int>(height_)) continue;
           if (patch_map_[ny * width_ + nx] != patch_map_[position]) dirty_[position] = 1;
+          if ((dx != 0 || dy != 0) && listed[ny * width_ + nx]) dirty_[position] = 1;
         }
     }
+
+  // Keep region borders out of the truth where noise can reach a dynamic threshold,
+  // because a pixel found hot or cold there can take its median from another region
+  const double reach = 2.0 * pixel_error_ * (1u << shift);
+  if (!patch_map_.empty() && options.defects > 0 && options.dpc_dynamic &&
+      std::min(options.dpc_hot, options.dpc_cold) < reach)
+    for (uint32_t y = 0; y < height_; ++y)
+      for (uint32_t x = 0; x < width_; ++x)
+        for (int dy = -2; dy <= 2; ++dy)
+          for (int dx = -2; dx <= 2; ++dx) {
+            int nx = static_cast<int>(x) + dx;
+            int ny = static_cast<int>(y) + dy;
+            if (nx < 0 || ny < 0 || nx >= static_cast<int>(width_) || ny >= static_cast<int>(height_)) continue;
+            if (patch_map_[ny * width_ + nx] != patch_map_[y * width_ + x]) dirty_[y * width_ + x] = 1;
+          }
 }
 
 double Scene::intensity(const Patch& patch, int degrees) const {

@@ -2,6 +2,7 @@
 
 #pragma once
 
+#include <algorithm>
 #include <cstdint>
 #include <string>
 #include <vector>
@@ -33,6 +34,15 @@ class Scene {
   // Sensor coordinates of the listed defects, in raster order
   const std::vector<uint32_t>& defects() const { return defect_list_; }
 
+  // Defect list entries in the order they are written
+  const std::vector<uint32_t>& defect_entries() const { return defect_entries_; }
+
+  // Entries of an earlier list, written before the defect list, and the COUNT to program
+  const std::vector<uint32_t>& earlier_entries() const { return earlier_entries_; }
+  uint32_t defect_count() const {
+    return std::max<uint32_t>(options_.defect_count, static_cast<uint32_t>(defect_entries_.size()));
+  }
+
   // Worst error of one conditioned pixel against the truth, in input codes
   double pixel_error() const { return pixel_error_; }
 
@@ -55,6 +65,8 @@ class Scene {
   std::vector<int> patch_map_;
   std::vector<uint8_t> dirty_;
   std::vector<uint32_t> defect_list_;
+  std::vector<uint32_t> defect_entries_;
+  std::vector<uint32_t> earlier_entries_;
   std::vector<uint32_t> over_list_;
   std::vector<uint16_t> base_;
 };

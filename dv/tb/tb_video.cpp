@@ -15,14 +15,15 @@ void VideoSource::build_frame(uint32_t index) {
   const uint32_t fault_frame = options_.fault == Fault::no_sof ? 1 : 0;
   const bool faulty = options_.fault != Fault::none && index == fault_frame;
   const uint32_t lines = faulty && options_.fault == Fault::extra_lines ? height + 2 : height;
+  const uint32_t fault_row = options_.fault_line >= 0 ? static_cast<uint32_t>(options_.fault_line) : height / 2;
 
   for (uint32_t y = 0; y < lines; ++y) {
     uint32_t count = beats;
     bool eol = true;
     bool last = false;
 
-    // Bend the middle line of the faulty frame
-    if (faulty && y == height / 2) {
+    // Bend the chosen line of the faulty frame, the middle one unless set
+    if (faulty && y == fault_row) {
       switch (options_.fault) {
         case Fault::short_line: count = beats - 3; break;
         case Fault::long_line: count = beats + 3; break;
@@ -30,6 +31,8 @@ void VideoSource::build_frame(uint32_t index) {
         case Fault::early_sof: count = beats / 2; eol = false; last = true; break;
         default: break;
       }
+      if (options_.fault_beats > 0 && options_.fault != Fault::extra_lines && options_.fault != Fault::no_sof)
+        count = options_.fault_beats;
     }
 
     for (uint32_t b = 0; b < count; ++b) {
