@@ -7,8 +7,7 @@ of the plan followed. Each reviewer worked concrete cases through the plan
 and reported only faults that a case could show. The table keeps each
 fault, its severity, the fix that went into the architecture and the test
 that covers it. Test names are cases of ``dv/tests/suite.txt``, run by
-``make test``. A test marked "not written" belongs to a feature that is not
-built yet.
+``make test``. 
 
 First review
 ------------
@@ -59,7 +58,7 @@ First review
      - serious
      - a half-resolution pixel is evaluated at its block's top-left sensor
        pixel
-     - not written (calibration grid)
+     - ``cal_grid_half``, ``cal_spacing_192``
    * - lines with an odd number of beats overran the single-port line
        buffers
      - serious
@@ -94,7 +93,8 @@ First review
    * - the grid spacing was limited to powers of two
      - minor
      - any integer spacing, with fractions from a constant reciprocal table
-     - not written (calibration grid)
+     - ``cal_spacing_100``, ``cal_grid_half`` (spacing 50), ``cal_roi_moves``
+       (spacing 60)
 
 Second review
 -------------
@@ -125,7 +125,7 @@ Second review
        frame's geometry
      - serious
      - the search starts when the frame's active set is loaded
-     - not written (calibration grid)
+     - ``cal_roi_moves``, ``cal_roi_far``, ``cal_roi_far_rows``
    * - the half-resolution output height was undefined for an odd H
      - serious
      - Hout = ⌈H/2⌉, the last block row completed by the mirror rule, in

@@ -492,6 +492,14 @@ void Bench::change_config() {
   if (options_.cal_knots_x > 0) load_grid();
   video_.set_hold(held);
 
+  // Move the ROI origin back and forth between the two given
+  if (options_.roi_change) {
+    uint32_t roi = regs_.get(DPL_GEOM_ROI);
+    uint32_t first = options_.roi_reg_x | options_.roi_reg_y << DPL_GEOM_Y0_SHIFT;
+    uint32_t second = options_.roi_change_x | options_.roi_change_y << DPL_GEOM_Y0_SHIFT;
+    write_register(DPL_GEOM_ROI, roi == first ? second : first);
+  }
+
   // Swap the tone table with a color map, toggle half resolution in superpixel
   // mode, else rotate the plane formats
   if (uses_rgb()) {

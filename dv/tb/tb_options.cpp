@@ -127,6 +127,9 @@ bool parse_options(int argc, char** argv, Options& options) {
       options.seed = seed;
     } else if (name == "--roi") {
       ok = parse_pair(value, options.roi_x, options.roi_y);
+    } else if (name == "--roi-change") {
+      options.roi_change = true;
+      ok = parse_pair(value, options.roi_change_x, options.roi_change_y);
     } else if (name == "--noise") {
       ok = to_double(value, options.noise) && options.noise >= 0.0;
     } else if (name == "--defects") {

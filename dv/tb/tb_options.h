@@ -30,6 +30,9 @@ struct Options {
   uint32_t roi_y = 0;
   uint32_t roi_reg_x = 0;
   uint32_t roi_reg_y = 0;
+  bool roi_change = false;
+  uint32_t roi_change_x = 0;
+  uint32_t roi_change_y = 0;
   double noise = 0.0;
   uint32_t defects = 0;
   std::string defect_list = "random";

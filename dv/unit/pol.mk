@@ -19,3 +19,10 @@ pol-unit: $(POL_BUILD)/Vdpl_pol
 	@echo "pol-unit: writing $(POL_VECTORS) vectors from the study's model"
 	python3 scripts/pol_study.py --vectors $(POL_BUILD)/vectors.txt --count $(POL_VECTORS) --seed $(POL_SEED)
 	$(POL_BUILD)/Vdpl_pol $(POL_BUILD)/vectors.txt $(POL_SEED) +verilator+rand+reset+2 +verilator+seed+$(POL_SEED)
+
+.PHONY: pol-study
+
+# Sweep the fixed-point model of the polarization lane against double precision
+pol-study:
+	@echo "pol-study: worst DoLP and AoLP errors of the fixed-point datapath"
+	python3 scripts/pol_study.py --seed $(SEED)
