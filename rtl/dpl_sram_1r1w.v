@@ -56,17 +56,23 @@ module dpl_sram_1r1w #(
       genvar r;
       genvar c;
 
-      // Split the addresses into macro row and word
+      // Split the addresses into macro row and word. The macros can hold more words than
+      // the memory, so the addresses are zero-extended first.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [31:0] wr_addr_wide = {{(32 - ADDR_W) {1'b0}}, wr_addr};
+      wire [31:0] rd_addr_wide = {{(32 - ADDR_W) {1'b0}}, rd_addr};
+      /* verilator lint_on UNUSEDSIGNAL */
+
       if (ROWS > 1) begin : g_rows
-        wire [ROW_W+MACRO_ADDR_W-1:0] full_wr_addr = wr_addr;
-        wire [ROW_W+MACRO_ADDR_W-1:0] full_rd_addr = rd_addr;
+        wire [ROW_W+MACRO_ADDR_W-1:0] full_wr_addr = wr_addr_wide[ROW_W+MACRO_ADDR_W-1:0];
+        wire [ROW_W+MACRO_ADDR_W-1:0] full_rd_addr = rd_addr_wide[ROW_W+MACRO_ADDR_W-1:0];
         assign wr_word = full_wr_addr[MACRO_ADDR_W-1:0];
         assign rd_word = full_rd_addr[MACRO_ADDR_W-1:0];
         assign wr_row  = full_wr_addr[ROW_W+MACRO_ADDR_W-1:MACRO_ADDR_W];
         assign rd_row  = full_rd_addr[ROW_W+MACRO_ADDR_W-1:MACRO_ADDR_W];
       end else begin : g_row
-        wire [MACRO_ADDR_W-1:0] full_wr_addr = wr_addr;
-        wire [MACRO_ADDR_W-1:0] full_rd_addr = rd_addr;
+        wire [MACRO_ADDR_W-1:0] full_wr_addr = wr_addr_wide[MACRO_ADDR_W-1:0];
+        wire [MACRO_ADDR_W-1:0] full_rd_addr = rd_addr_wide[MACRO_ADDR_W-1:0];
         assign wr_word = full_wr_addr;
         assign rd_word = full_rd_addr;
         assign wr_row  = 1'b0;

@@ -113,13 +113,18 @@ module dpl_sram_sp #(
       genvar r;
       genvar c;
 
-      // Split the address into macro row and word
+      // Split the address into macro row and word. The macros can hold more words than
+      // the memory, so the address is zero-extended first.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [31:0] addr_wide = {{(32 - ADDR_W) {1'b0}}, addr};
+      /* verilator lint_on UNUSEDSIGNAL */
+
       if (ROWS > 1) begin : g_rows
-        wire [ROW_W+MACRO_ADDR_W-1:0] full_addr = addr;
+        wire [ROW_W+MACRO_ADDR_W-1:0] full_addr = addr_wide[ROW_W+MACRO_ADDR_W-1:0];
         assign macro_addr = full_addr[MACRO_ADDR_W-1:0];
         assign row = full_addr[ROW_W+MACRO_ADDR_W-1:MACRO_ADDR_W];
       end else begin : g_row
-        wire [MACRO_ADDR_W-1:0] full_addr = addr;
+        wire [MACRO_ADDR_W-1:0] full_addr = addr_wide[MACRO_ADDR_W-1:0];
         assign macro_addr = full_addr;
         assign row = 1'b0;
       end
