@@ -576,7 +576,7 @@ void directed_cases(DmsBench& bench, Totals& totals) {
   {
     FrameSpec spec;
     spec.width = 5376;
-    spec.height = 6;
+    spec.height = 8;
     spec.x0 = 1;
     spec.scene = Scene::grating_45;
     std::vector<FrameSpec> frames = {spec, spec};
