@@ -37,3 +37,23 @@ formal-sts:
 	@echo "formal-sts: passed"
 
 formal: formal-dma formal-sts
+
+.PHONY: formal-mutant-25 formal-mutant-28 formal-mutants
+
+# Prove surviving mutants equivalent to the RTL from reset; anything but a pass fails
+formal-mutant-25 formal-mutant-28: formal-mutant-%:
+	@echo "formal-mutant-$*: proving mutant $* equivalent at its unit's ports"
+	@command -v sby >/dev/null || { echo "formal-mutant-$*: sby not found" >&2; exit 1; }
+	@rm -rf $(FORMAL_DIR)/mutant_$* && mkdir -p $(FORMAL_DIR)/mutant_$*/src
+	@python3 scripts/mutants.py copy --id $* --out $(FORMAL_DIR)/mutant_$*/src
+	@cp rtl/dpl_defs.vh formal/mutant_$*.sv formal/mutant_$*.sby $(FORMAL_DIR)/mutant_$*/src/
+	@for task in prove cover; do \
+	  echo "formal-mutant-$*: running task $$task"; \
+	  log=$(CURDIR)/$(FORMAL_DIR)/mutant_$*_$$task.log; \
+	  (cd $(FORMAL_DIR)/mutant_$*/src && sby -f -d $(CURDIR)/$(FORMAL_DIR)/mutant_$*/$$task mutant_$*.sby $$task) > $$log 2>&1; status=$$?; \
+	  grep -E 'summary: (engine|  |unreached|successful)|DONE' $$log; \
+	  if [ $$status -ne 0 ]; then echo "formal-mutant-$*: $$task FAILED, log in $$log"; exit 1; fi; \
+	done
+	@echo "formal-mutant-$*: passed"
+
+formal-mutants: formal-mutant-25 formal-mutant-28

@@ -12,7 +12,7 @@ from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.csv")
-FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "waiver"]
+FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "waiver", "proof"]
 
 # Suite cases tried, in order, against a unit's mutants
 CANDIDATES = {
@@ -150,14 +150,32 @@ def apply_mutant(row, folder):
     path = os.path.join(folder, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    index = find_line(lines, row)
+    if index is None:
         return False
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
     return True
+
+
+def find_line(lines, row):
+    """The drawn line, where edits above it have moved it: the match nearest the recorded number."""
+    recorded = int(row["line"]) - 1
+    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return None
+    return min(matches, key=lambda index: abs(index - recorded))
+
+
+def run_proof(target):
+    """Run an equivalence proof of a row on the unmutated tree; only a pass counts."""
+    try:
+        result = subprocess.run(["make", "-s", target], cwd=ROOT, capture_output=True, text=True, timeout=1800)
+    except subprocess.TimeoutExpired:
+        return "proof-timeout"
+    return "proved" if result.returncode == 0 else "proof-failed"
 
 
 def run_test(folder, command, seed):
@@ -200,7 +218,41 @@ def run_one(row, suite, search):
         if verdict == "killed":
             row["test"] = name
             break
+    if verdict == "survived" and row.get("proof", "").strip():
+        verdict = run_proof(row["proof"].strip())
     return row, verdict
+
+
+def copy(args):
+    """Write a row's file as drawn and as mutated, the mutant's module renamed, for an equivalence proof."""
+    rows = [row for row in read_table() if row["id"] == args.id]
+    if not rows:
+        print("mutants: no row %s in the table" % args.id)
+        return 1
+    row = rows[0]
+    with open(os.path.join(ROOT, row["file"])) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() not in (row["old"], row["new"]):
+        print("mutants: line %s of %s matches neither side of row %s" % (row["line"], row["file"], row["id"]))
+        return 1
+
+    # Write the original line to one copy and the mutated line to the other
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    name = os.path.splitext(os.path.basename(row["file"]))[0]
+    os.makedirs(args.out, exist_ok=True)
+    for suffix, text in (("", row["old"]), ("_mutant", row["new"])):
+        lines[index] = indent + text
+        body = "\n".join(lines)
+        if suffix:
+            body, count = re.subn(r"^module %s\b" % name, "module %s%s" % (name, suffix), body, flags=re.M)
+            if count != 1:
+                print("mutants: module %s not found in %s" % (name, row["file"]))
+                return 1
+        with open(os.path.join(args.out, name + suffix + ".v"), "w") as handle:
+            handle.write(body)
+    print("mutants: row %s written to %s as %s.v and %s_mutant.v" % (row["id"], args.out, name, name))
+    return 0
 
 
 def read_suite():
@@ -232,7 +284,7 @@ def run(args):
         write_table(table)
 
     # A survivor passes only with a written waiver, and at most two are waived
-    killed = sum(1 for verdict in verdicts.values() if verdict == "killed")
+    killed = sum(1 for verdict in verdicts.values() if verdict in ("killed", "proved"))
     waived = [row for row in rows if verdicts[row["id"]] == "survived" and row["waiver"].strip()]
     failed = len(verdicts) - killed - len(waived)
     for row in waived:
@@ -257,7 +309,12 @@ def main():
     run_parser.add_argument("--ids", nargs="*", help="run only these rows")
     run_parser.add_argument("--search", action="store_true",
                             help="try the unit's other cases on a survivor and record the one that kills it")
+    copy_parser = sub.add_parser("copy", help="write a row's original and mutated file for a proof")
+    copy_parser.add_argument("--id", required=True)
+    copy_parser.add_argument("--out", required=True)
     args = parser.parse_args()
+    if args.command == "copy":
+        return copy(args)
     if args.command == "draw":
         draw(args)
         return 0

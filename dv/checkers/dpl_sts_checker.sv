@@ -189,7 +189,12 @@ module dpl_sts_checker #(
 
   default clocking cb @(posedge aclk);
   endclocking
-  default disable iff (!aresetn);
+  // Properties that look back a cycle restart after a reset
+  logic in_reset_reg;
+
+  always_ff @(posedge aclk) in_reset_reg <= !aresetn;
+
+  default disable iff (!aresetn || in_reset_reg);
 
   // Input stream shape
   assert_eof_eol :

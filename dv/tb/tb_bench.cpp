@@ -1203,6 +1203,7 @@ int Bench::run() {
     std::set<uint32_t> committed;
     bool disabled = false;
     bool was_reset = false;
+    int drained = 0;
     bool shadow_written = false;
     while (!video_.done()) {
       tick();
@@ -1221,7 +1222,12 @@ int Bench::run() {
         wait_idle("with the source held after disable");
         set_enable(true);
       }
-      if (options_.reset_mid && !was_reset && busy && frame == 0 && line >= options_.height / 2) {
+      // Reset in the middle of frame 0, or a set time after its last beat was taken
+      bool reset_due = busy && frame == 0 && line >= options_.height / 2;
+      if (options_.reset_drain >= 0)
+        reset_due = !busy && frame == 0 && video_.beat().eol && line + 1 == options_.height &&
+                    drained++ == options_.reset_drain;
+      if (options_.reset_mid && !was_reset && reset_due) {
         was_reset = true;
         note("reset in line %u of frame 0 with %u bursts outstanding", line, memory_.outstanding());
         reset_block(options_.reset_cycles ? options_.reset_cycles : 3 + static_cast<uint32_t>(random_.range(0, 5)));

@@ -186,6 +186,11 @@ bool parse_options(int argc, char** argv, Options& options) {
            options.cal_spacing <= 256;
     } else if (name == "--reset-cycles") {
       ok = to_uint(value, options.reset_cycles) && options.reset_cycles >= 1;
+    } else if (name == "--reset-drain") {
+      uint32_t cycles = 0;
+      ok = to_uint(value, cycles);
+      options.reset_drain = static_cast<int>(cycles);
+      options.reset_mid = true;
     } else if (name == "--tone") {
       if (value == "ramp") options.tone = 0;
       else if (value == "falling") options.tone = 1;

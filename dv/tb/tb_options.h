@@ -57,6 +57,7 @@ struct Options {
   bool write_no_commit = false;
   uint32_t reset_cycles = 0;
   bool reset_mid = false;
+  int reset_drain = -1;
   double expect_accept = -1.0;
   double expect_latency_lines = -1.0;
   uint64_t watchdog = 200000;
