@@ -15,7 +15,7 @@ include dv/unit/sts.mk
 include dv/unit/sram.mk
 include formal/formal.mk
 
-.PHONY: all lint elab test harness synth coverage formal mutants pnr clean
+.PHONY: all lint elab test harness synth coverage formal mutants clean
 
 all: lint test elab
 
