@@ -5,11 +5,12 @@ cover
 
 [options]
 prove: mode prove
+prove: depth 3
 cover: mode cover
 cover: depth 12
 
 [engines]
-prove: abc pdr
+prove: smtbmc yices
 cover: smtbmc yices
 
 [script]

@@ -117,9 +117,42 @@ module mutant_25 (
     end
   end
 
+  // Note when a start of frame has loaded the line length
+  reg loaded;
+  always @(posedge aclk) begin
+    if (!aresetn) begin
+      loaded <= 1'b0;
+    end else if (gold_out[1]) begin
+      loaded <= 1'b1;
+    end
+  end
+
   // Compare every output in every cycle
   always @(*) begin
     assert (gold_out == mutant_out);
+  end
+
+  // Help the induction: every other register agrees, the line length agrees
+  // once loaded, and before that the sequencer waits for a start of frame
+  always @(*) begin
+    if (!first) begin
+      assert (u_gold.state_reg == u_mutant.state_reg);
+      assert (u_gold.pad_frame_reg == u_mutant.pad_frame_reg);
+      assert (u_gold.excess_final_reg == u_mutant.excess_final_reg);
+      assert (u_gold.after_frame_reg == u_mutant.after_frame_reg);
+      assert (u_gold.extra_seen_reg == u_mutant.extra_seen_reg);
+      assert (u_gold.nosof_seen_reg == u_mutant.nosof_seen_reg);
+      assert (u_gold.nosof_lines_reg == u_mutant.nosof_lines_reg);
+      assert (u_gold.armed_reg == u_mutant.armed_reg);
+      assert (u_gold.in_flight_reg == u_mutant.in_flight_reg);
+      assert (u_gold.beat_reg == u_mutant.beat_reg);
+      assert (u_gold.row_reg == u_mutant.row_reg);
+      assert (u_gold.drop_rows_reg == u_mutant.drop_rows_reg);
+      assert (u_gold.row_last_reg == u_mutant.row_last_reg);
+      assert (u_gold.m_data == u_mutant.m_data);
+      assert (!loaded || u_gold.beat_last_reg == u_mutant.beat_last_reg);
+      assert (loaded || u_gold.state_reg == 2'd0);
+    end
   end
 
   // Show that the copies do part and that a line and a frame end
