@@ -13,6 +13,7 @@ include dv/unit/pol.mk
 include dv/unit/dma.mk
 include dv/unit/sts.mk
 include dv/unit/sram.mk
+include dv/quality/quality.mk
 include formal/formal.mk
 
 .PHONY: all lint elab test harness synth coverage formal mutants clean

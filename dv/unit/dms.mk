@@ -10,14 +10,14 @@ DMS_SOURCES := dv/unit/dpl_dms_tb.cpp $(DMS_MODEL)
 DMS_VERILATE ?= $(SIM_VERILATE)
 DMS_FLAGS := --cc --exe --build -j 2 --top-module dpl_dms --assert -O2 \
   --x-initial unique --x-assign unique -Wno-fatal -Irtl \
-  -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/sw -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb"
+  -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/sw -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/quality"
 
 .PHONY: dms-unit dms-unit-build
 
 dms-unit-build: $(DMS_BUILD)/Vdpl_dms_tb
 
 $(DMS_BUILD)/Vdpl_dms_tb: rtl/dpl_dms.f $(DMS_RTL) $(DMS_EXTRA_RTL) $(DMS_CHECKER) $(DMS_SOURCES) \
-    $(wildcard dv/model/*.h) dv/tb/tb_random.h sw/dpl_regs.h
+    $(wildcard dv/model/*.h) dv/tb/tb_random.h dv/quality/dms_symmetry.h dv/quality/dms_frame.h sw/dpl_regs.h
 	@test -s rtl/dpl_dms.f || { echo "dms-unit: rtl/dpl_dms.f is missing or empty"; exit 1; }
 	@test -f $(DMS_CHECKER) || { echo "dms-unit: $(DMS_CHECKER) is missing"; exit 1; }
 	@test -n "$(DMS_VERILATE)" || { echo "dms-unit: no simulator build command"; exit 1; }

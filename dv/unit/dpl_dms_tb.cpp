@@ -11,6 +11,8 @@
 #include <vector>
 
 #include "Vdpl_dms.h"
+#include "dms_frame.h"
+#include "dms_symmetry.h"
 #include "dpl_model.h"
 #include "dpl_regs.h"
 #include "tb_random.h"
@@ -24,7 +26,7 @@ constexpr int kCodeWidth = 14;
 constexpr int32_t kFullScale = 4095;
 constexpr double kPi = 3.14159265358979323846;
 
-enum class Scene { edges, grating_0, grating_90, grating_45, noise, extremes, flat };
+enum class Scene { edges, grating_0, grating_90, grating_45, noise, extremes, flat, close };
 
 const char* scene_name(Scene scene) {
   switch (scene) {
@@ -34,26 +36,19 @@ const char* scene_name(Scene scene) {
     case Scene::grating_45: return "grating 45";
     case Scene::noise: return "noise";
     case Scene::extremes: return "extremes";
+    case Scene::close: return "close";
     default: return "flat";
   }
 }
 
-struct FrameSpec {
-  uint32_t width = 64;
-  uint32_t height = 8;
-  uint32_t x0 = 0;
-  uint32_t y0 = 0;
-  uint32_t layout = 0x36;  // orientation codes at sensor (0,0), (1,0), (0,1), (1,1)
-  uint32_t demosaic = DPL_FORMAT_DMS_EDGE;
-  bool half = false;
-  uint32_t ratio = 0x18;
+// Geometry and mode from the model's setup, with the scene and the pace of the stream
+struct FrameSpec : DmsFrameSetup {
   Scene scene = Scene::edges;
   double saturate = 0.0;       // share of pixels driven past full scale
   uint32_t black_max = 0;      // black levels drawn from 0 to this
   double beat_gap = 0.0;       // chance of an idle cycle before a beat
   uint32_t line_gap = 0;       // idle cycles after a line, at most
   double space_low = 0.0;      // chance of space_ok low in a cycle
-  uint32_t short_line = 0;     // line ended early by the geometry checker (0: none)
 
   std::string text() const {
     char buffer[200];
@@ -65,6 +60,13 @@ struct FrameSpec {
 };
 
 struct CaseFailure {};
+
+// One output pixel as the unit delivered it
+struct OutputPixel {
+  uint32_t codes[4] = {0, 0, 0, 0};
+  bool sat = false;
+  bool pad = false;
+};
 
 // Every permutation of the four orientations, in field order
 std::vector<uint32_t> all_layouts() {
@@ -107,24 +109,28 @@ class DmsBench {
 
   // One case: drive the frames back to back and compare every output pixel
   bool run_case(const std::string& name, const std::vector<FrameSpec>& frames) {
-    errors_ = 0;
-    first_error_.clear();
-    std::printf("case %s (seed %llu): %s%s\n", name.c_str(), static_cast<unsigned long long>(seed_),
-                frames.front().text().c_str(), frames.size() > 1 ? " and more" : "");
-    std::fflush(stdout);
-    try {
-      reset();
+    return run_checked(name, frames.front().text() + (frames.size() > 1 ? " and more" : ""), frames.size(), [&] {
       for (size_t i = 0; i < frames.size(); i++) run_frame(frames[i], i);
-    } catch (const CaseFailure&) {
-    }
-    if (errors_ == 0)
-      std::printf("  PASS %s, %zu frames, %llu pixels compared\n", name.c_str(), frames.size(),
-                  static_cast<unsigned long long>(compared_));
-    else
-      std::printf("  FAIL %s: %u errors, first: %s\n", name.c_str(), errors_, first_error_.c_str());
-    std::fflush(stdout);
-    compared_ = 0;
-    return errors_ == 0;
+    });
+  }
+
+  // A square scene and its transpose, with the transposed layout and ROI, must give transposed outputs
+  bool run_transpose_case(const std::string& name, const FrameSpec& spec) {
+    return run_checked(name, "transpose " + spec.text(), 2, [&] {
+      FrameSpec transposed = spec;
+      transposed.layout = DmsSymmetry::transpose_layout(spec.layout);
+      transposed.x0 = spec.y0;
+      transposed.y0 = spec.x0;
+      uint32_t black[4];
+      for (uint32_t& level : black) level = static_cast<uint32_t>(random_.range(0, spec.black_max));
+      const std::vector<uint32_t> raw = make_scene(spec);
+      const std::vector<uint32_t> raw_transposed = DmsSymmetry::transpose(raw, spec.width);
+      std::vector<OutputPixel> first;
+      std::vector<OutputPixel> second;
+      run_frame(spec, 0, &raw, black, &first);
+      run_frame(transposed, 1, &raw_transposed, black, &second);
+      compare_transposed(spec, condition(spec, raw, black), first, second);
+    });
   }
 
  private:
@@ -133,6 +139,63 @@ class DmsBench {
     bool sat = false;
     bool pad = false;
   };
+
+  template <typename Body>
+  bool run_checked(const std::string& name, const std::string& description, size_t frames, Body body) {
+    errors_ = 0;
+    first_error_.clear();
+    std::printf("case %s (seed %llu): %s\n", name.c_str(), static_cast<unsigned long long>(seed_),
+                description.c_str());
+    std::fflush(stdout);
+    try {
+      reset();
+      body();
+    } catch (const CaseFailure&) {
+    }
+    if (errors_ == 0)
+      std::printf("  PASS %s, %zu frames, %llu pixels compared\n", name.c_str(), frames,
+                  static_cast<unsigned long long>(compared_));
+    else
+      std::printf("  FAIL %s: %u errors, first: %s\n", name.c_str(), errors_, first_error_.c_str());
+    std::fflush(stdout);
+    compared_ = 0;
+    return errors_ == 0;
+  }
+
+  // Compare the unit's outputs at (x, y) and (y, x); a tie in edge mode may change the diagonal code and the flag
+  void compare_transposed(const FrameSpec& spec, const std::vector<Lane>& stream, const std::vector<OutputPixel>& first,
+                          const std::vector<OutputPixel>& second) {
+    std::vector<int32_t> value(stream.size());
+    for (size_t i = 0; i < stream.size(); i++) value[i] = stream[i].value;
+    const DmsSymmetry::Window window{value, static_cast<int32_t>(spec.width),
+                                     static_cast<int32_t>(spec.width - spec.x0),
+                                     static_cast<int32_t>(spec.height - spec.y0)};
+    const uint32_t size = static_cast<uint32_t>(std::sqrt(static_cast<double>(first.size())) + 0.5);
+    if (first.size() != second.size() || static_cast<size_t>(size) * size != first.size())
+      fatal("transpose: the two frames are not square outputs of one size");
+    uint32_t ties = 0;
+    for (uint32_t y = 0; y < size; y++) {
+      for (uint32_t x = 0; x < size; x++) {
+        const OutputPixel& pixel = first[static_cast<size_t>(y) * size + x];
+        const OutputPixel& mirrored = second[static_cast<size_t>(x) * size + y];
+        const bool tie = spec.demosaic == DPL_FORMAT_DMS_EDGE && window.edge_tie(x, y, spec.ratio);
+        const uint32_t diagonal = DmsSymmetry::orientation(spec.layout, spec.x0, spec.y0, x + 1, y + 1);
+        ties += tie;
+        bool same = pixel.pad == mirrored.pad && (tie || pixel.sat == mirrored.sat);
+        for (uint32_t o = 0; o < 4; o++) same = same && ((tie && o == diagonal) || pixel.codes[o] == mirrored.codes[o]);
+        if (same) continue;
+        char text[240];
+        std::snprintf(text, sizeof text,
+                      "transpose: pixel (%u, %u) codes %u %u %u %u sat %u pad %u, at (%u, %u) of the transposed "
+                      "frame %u %u %u %u sat %u pad %u%s",
+                      x, y, pixel.codes[0], pixel.codes[1], pixel.codes[2], pixel.codes[3], pixel.sat, pixel.pad, y, x,
+                      mirrored.codes[0], mirrored.codes[1], mirrored.codes[2], mirrored.codes[3], mirrored.sat,
+                      mirrored.pad, tie ? " (tie)" : "");
+        error(text);
+      }
+    }
+    std::printf("  transpose: %u pixels, %u ties with the diagonal code and flag left out\n", size * size, ties);
+  }
 
   void error(const std::string& text) {
     if (errors_ == 0) first_error_ = "[cycle " + std::to_string(cycle_) + "] " + text;
@@ -201,6 +264,7 @@ class DmsBench {
             break;
           case Scene::noise:
           case Scene::extremes:
+          case Scene::close:
             level = -1.0;
             break;
           case Scene::flat:
@@ -212,6 +276,9 @@ class DmsBench {
           // Drive the estimates past both ends of the code range
           const int32_t choices[4] = {0, 1, kFullScale - 1, kFullScale};
           value = choices[random_.range(0, 3)];
+        } else if (spec.scene == Scene::close) {
+          // Codes a few apart, so gradients often tie or fall back
+          value = 1000 + static_cast<int32_t>(random_.range(0, 3));
         } else if (level < 0.0) {
           value = static_cast<int32_t>(random_.range(0, kFullScale));
         } else {
@@ -227,34 +294,10 @@ class DmsBench {
 
   // Reference frame from the model, fed through its own front end
   DplFrameOut reference(const FrameSpec& spec, const std::vector<uint32_t>& raw, const uint32_t black[4]) {
-    DplRegs regs = DplRegs::reset_values();
-    regs.set(DPL_GEOM_SIZE, spec.width | (spec.height << DPL_GEOM_HEIGHT_SHIFT));
-    regs.set(DPL_GEOM_ROI, spec.x0 | (spec.y0 << DPL_GEOM_Y0_SHIFT));
-    regs.set(DPL_FORMAT, DPL_FORMAT_BITS_12 | (spec.layout << DPL_FORMAT_LAYOUT_SHIFT) |
-                             (spec.demosaic << DPL_FORMAT_DMS_SHIFT) | (spec.half ? DPL_FORMAT_HALF : 0));
-    regs.set(DPL_BLACK_0_45, black[0] | (black[1] << DPL_BLACK_HI_SHIFT));
-    regs.set(DPL_BLACK_90_135, black[2] | (black[3] << DPL_BLACK_HI_SHIFT));
-    regs.set(DPL_DMS_RATIO, spec.ratio);
-    regs.set(DPL_CAL, regs.get(DPL_CAL) | DPL_CAL_BYPASS);
-    DplModel model;
-    model.set_next_config(regs, DplTables());
-    model.set_enable(true);
-    const uint32_t beats = spec.width / 4;
-    for (uint32_t y = 0; y < spec.height; y++) {
-      for (uint32_t b = 0; b < beats; b++) {
-        DplInBeat beat;
-        for (int lane = 0; lane < kLanes; lane++) beat.pix[lane] = static_cast<uint16_t>(raw[y * spec.width + 4 * b + lane]);
-        beat.sof = y == 0 && b == 0;
-        beat.eol = b == beats - 1;
-
-        // A short line ends at this beat, and the checker pads the rest
-        if (spec.short_line != 0 && y == spec.short_line && b == beats / 2) beat.eol = true;
-        model.push_beat(beat);
-        if (beat.eol) break;
-      }
-    }
+    DmsFrameSetup setup = spec;
+    std::copy(black, black + 4, setup.black);
     DplFrameOut frame;
-    if (!model.pop_frame(frame)) fatal("the model produced no frame");
+    if (!dms_model_frame(setup, raw, &frame)) fatal("the model produced no frame");
     return frame;
   }
 
@@ -332,6 +375,12 @@ class DmsBench {
       }
       if (!present) continue;
       const DplPixel& expected = frame.pixels[static_cast<size_t>(line) * frame.wout + x];
+      if (capture_ != nullptr) {
+        OutputPixel& kept = (*capture_)[static_cast<size_t>(line) * frame.wout + x];
+        std::copy(codes, codes + 4, kept.codes);
+        kept.sat = sat;
+        kept.pad = pad;
+      }
       compared_++;
       bool same = sat == expected.sat && pad == expected.pad;
       for (int o = 0; o < 4; o++) same = same && static_cast<int32_t>(codes[o]) == expected.intensity[o];
@@ -360,13 +409,18 @@ class DmsBench {
     }
   }
 
-  void run_frame(const FrameSpec& spec, size_t index) {
+  // A frame of its own scene, or of a given one whose outputs are kept
+  void run_frame(const FrameSpec& spec, size_t index, const std::vector<uint32_t>* given_raw = nullptr,
+                 const uint32_t* given_black = nullptr, std::vector<OutputPixel>* capture = nullptr) {
     uint32_t black[4];
-    for (uint32_t& level : black) level = static_cast<uint32_t>(random_.range(0, spec.black_max));
-    const std::vector<uint32_t> raw = make_scene(spec);
+    for (int o = 0; o < 4; o++)
+      black[o] = given_black ? given_black[o] : static_cast<uint32_t>(random_.range(0, spec.black_max));
+    const std::vector<uint32_t> raw = given_raw ? *given_raw : make_scene(spec);
     const DplFrameOut frame = reference(spec, raw, black);
     const std::vector<Lane> stream = condition(spec, raw, black);
     if (index > 0) std::printf("  frame %zu: %s\n", index + 1, spec.text().c_str());
+    if (capture != nullptr) capture->assign(static_cast<size_t>(frame.wout) * frame.hout, OutputPixel());
+    capture_ = capture;
 
     // Configure between frames, with a few idle cycles
     configure(spec);
@@ -427,6 +481,7 @@ class DmsBench {
     // Nothing more may come out of the frame
     for (int i = 0; i < 24; i++) step_idle(spec);
     dut_->space_ok = 1;
+    capture_ = nullptr;
   }
 
   void drive_space(const FrameSpec& spec) { dut_->space_ok = !random_.chance(spec.space_low); }
@@ -446,6 +501,7 @@ class DmsBench {
   uint64_t compared_ = 0;
   uint32_t errors_ = 0;
   std::string first_error_;
+  std::vector<OutputPixel>* capture_ = nullptr;
 };
 
 struct Totals {
@@ -605,6 +661,48 @@ void directed_cases(DmsBench& bench, Totals& totals) {
   }
 }
 
+// Square scenes and their transposes in every mode, at odd and even ROI phases
+void transpose_cases(DmsBench& bench, Totals& totals) {
+  const std::vector<uint32_t> layouts = all_layouts();
+  const uint32_t sizes[] = {64, 68, 100, 128};
+  const Scene scenes[] = {Scene::noise, Scene::edges, Scene::grating_0, Scene::grating_45, Scene::close};
+  const uint32_t tie_ratios[] = {0, 8};
+  const uint32_t other_ratios[] = {16, 24, 255};
+  int number = 0;
+  for (uint32_t size : sizes) {
+    for (uint32_t phase = 0; phase < 4; phase++) {
+      for (int mode = 0; mode < 5; mode++, number++) {
+        FrameSpec spec;
+        spec.width = size;
+        spec.height = size;
+        spec.x0 = (phase & 1) + 2 * static_cast<uint32_t>(bench.random().range(0, 2));
+        spec.y0 = (phase >> 1) + 2 * static_cast<uint32_t>(bench.random().range(0, 2));
+        spec.layout = layouts[bench.random().range(0, layouts.size() - 1)];
+        spec.demosaic = mode == 0 ? DPL_FORMAT_DMS_BILINEAR : mode <= 2 ? DPL_FORMAT_DMS_EDGE : DPL_FORMAT_DMS_SUPER;
+        spec.half = mode == 4;
+        spec.scene = scenes[number % 5];
+        spec.saturate = 0.01;
+        spec.black_max = 64;
+        spec.beat_gap = 0.1;
+        spec.line_gap = 4;
+        spec.space_low = 0.2;
+
+        // Ties need a ratio below 1.0, and close codes make them common
+        if (mode == 1) {
+          spec.ratio = tie_ratios[number % 2];
+          spec.scene = Scene::close;
+        } else if (mode == 2) {
+          spec.ratio = other_ratios[number % 3];
+        }
+        char name[48];
+        std::snprintf(name, sizeof name, "transpose_%u_roi_%u%u_%s", size, phase & 1, phase >> 1,
+                      mode == 0 ? "bilinear" : mode == 1 ? "edge_tie" : mode == 2 ? "edge" : mode == 3 ? "super" : "half");
+        totals.add(bench.run_transpose_case(name, spec));
+      }
+    }
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -621,6 +719,7 @@ int main(int argc, char** argv) {
   Totals totals;
   if (only.empty() || only == "directed") directed_cases(bench, totals);
   if (only.empty() || only == "layouts") layout_cases(bench, totals);
+  if (only.empty() || only == "transpose") transpose_cases(bench, totals);
   std::printf("%d passed, %d failed\n", totals.passed, totals.failed);
   return totals.failed == 0 && totals.passed > 0 ? 0 : 1;
 }
