@@ -22,6 +22,20 @@ inline uint32_t transpose_layout(uint32_t layout) {
   return (layout & 0xC3) | (below << 2) | (right << 4);
 }
 
+// ROI origin for a square frame: four parities with small offsets, then real areas of one to three pixels
+constexpr uint32_t kRoiChoices = 8;
+
+inline void roi_origin(uint32_t size, uint32_t choice, uint32_t draw_x, uint32_t draw_y, uint32_t* x0, uint32_t* y0) {
+  const uint32_t tiny[4][2] = {{size - 1, 0}, {size - 2, size - 1}, {1, size - 2}, {size - 3, size - 3}};
+  if (choice < 4) {
+    *x0 = (choice & 1) + 2 * draw_x;
+    *y0 = (choice >> 1) + 2 * draw_y;
+  } else {
+    *x0 = tiny[choice - 4][0];
+    *y0 = tiny[choice - 4][1];
+  }
+}
+
 // Mirror coordinate u into a real extent of n pixels, or -1 where the neighbor has no pixel
 inline int32_t mirror(int32_t u, int32_t n) {
   if (n == 1) return (u & 1) ? -1 : 0;

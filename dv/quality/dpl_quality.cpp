@@ -332,14 +332,15 @@ int transpose_check(uint64_t seed) {
   const uint32_t ratios[] = {0, 8, 16, 24, 255};
   std::vector<TransposeCase> cases;
   for (uint32_t size : sizes) {
-    for (uint32_t phase = 0; phase < 4; phase++) {
+    for (uint32_t choice = 0; choice < DmsSymmetry::kRoiChoices; choice++) {
       for (int mode = 0; mode < 4; mode++) {
         TransposeCase test;
         Config& config = test.config;
         config.width = size;
         config.height = size;
-        config.x0 = (phase & 1) + 2 * static_cast<uint32_t>(random.range(0, 2));
-        config.y0 = (phase >> 1) + 2 * static_cast<uint32_t>(random.range(0, 2));
+        const uint32_t draw_x = static_cast<uint32_t>(random.range(0, 2));
+        const uint32_t draw_y = static_cast<uint32_t>(random.range(0, 2));
+        DmsSymmetry::roi_origin(size, choice, draw_x, draw_y, &config.x0, &config.y0);
         config.demosaic = mode == 0 ? DPL_FORMAT_DMS_BILINEAR : mode == 1 ? DPL_FORMAT_DMS_EDGE : DPL_FORMAT_DMS_SUPER;
         config.half = mode == 3;
         int order[4] = {0, 1, 2, 3};

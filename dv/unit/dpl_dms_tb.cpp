@@ -670,13 +670,14 @@ void transpose_cases(DmsBench& bench, Totals& totals) {
   const uint32_t other_ratios[] = {16, 24, 255};
   int number = 0;
   for (uint32_t size : sizes) {
-    for (uint32_t phase = 0; phase < 4; phase++) {
+    for (uint32_t choice = 0; choice < DmsSymmetry::kRoiChoices; choice++) {
       for (int mode = 0; mode < 5; mode++, number++) {
         FrameSpec spec;
         spec.width = size;
         spec.height = size;
-        spec.x0 = (phase & 1) + 2 * static_cast<uint32_t>(bench.random().range(0, 2));
-        spec.y0 = (phase >> 1) + 2 * static_cast<uint32_t>(bench.random().range(0, 2));
+        const uint32_t draw_x = static_cast<uint32_t>(bench.random().range(0, 2));
+        const uint32_t draw_y = static_cast<uint32_t>(bench.random().range(0, 2));
+        DmsSymmetry::roi_origin(size, choice, draw_x, draw_y, &spec.x0, &spec.y0);
         spec.layout = layouts[bench.random().range(0, layouts.size() - 1)];
         spec.demosaic = mode == 0 ? DPL_FORMAT_DMS_BILINEAR : mode <= 2 ? DPL_FORMAT_DMS_EDGE : DPL_FORMAT_DMS_SUPER;
         spec.half = mode == 4;
@@ -695,7 +696,7 @@ void transpose_cases(DmsBench& bench, Totals& totals) {
           spec.ratio = other_ratios[number % 3];
         }
         char name[48];
-        std::snprintf(name, sizeof name, "transpose_%u_roi_%u%u_%s", size, phase & 1, phase >> 1,
+        std::snprintf(name, sizeof name, "transpose_%u_roi_%u_%u_%s", size, spec.x0, spec.y0,
                       mode == 0 ? "bilinear" : mode == 1 ? "edge_tie" : mode == 2 ? "edge" : mode == 3 ? "super" : "half");
         totals.add(bench.run_transpose_case(name, spec));
       }
