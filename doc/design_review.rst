@@ -157,7 +157,9 @@ the same way and fixed before the unit landed.
        memory at half resolution with fewer than 16 beats a line (for
        example W = 96, where tile columns step by one or two beats)
      - serious
-     - the tile memories are banked by column modulo 8, with both
-       statistics banks in each of the eight memories, and an assertion
-       checks that a read and a write never meet on one memory
-     - ``sts-unit`` half-resolution cases, ``stats_half_odd``
+     - the tile memories are banked by pairs of tile columns modulo 4
+       (column bits 2 and 1), with both statistics banks in each of the
+       four memories, and an assertion and the forwarding proof check
+       that a read and a write never meet on one memory
+     - ``sts-unit`` half-resolution cases, ``stats_half_odd``,
+       ``make formal``

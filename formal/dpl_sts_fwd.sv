@@ -23,11 +23,11 @@ module dpl_sts_fwd (
     input logic [21:0] other_word
 );
 
-  // Small grid: 2 x 8 tiles, one column a bank, lines of four to eight
-  // segments, narrow sums that wrap
+  // Small grid: 2 x 8 tiles, a pair of columns a bank, lines of four to
+  // eight segments, narrow sums that wrap
   localparam ROW_W = 1;
   localparam COL_W = 3;
-  localparam BANK_W = 3;
+  localparam BANK_W = 2;
   localparam VALUE_W = 1;
   localparam WEIGHT_W = 1;
   localparam BIN_W = 1;
@@ -143,7 +143,9 @@ module dpl_sts_fwd (
 
   // Keep the probed tile's word in this bank. Every other read returns free
   // data, so the proof holds for whatever the other tiles hold.
-  wire [TILE_W:0] probe_location = {probe_tile[BANK_W-1:0], acc_bank, probe_tile[TILE_W-1:BANK_W]};
+  wire [TILE_W:0] probe_location = {
+    probe_tile[BANK_W:1], acc_bank, probe_tile[TILE_W-1:BANK_W+1], probe_tile[0]
+  };
   wire [TILE_W:0] read_location = {mem_rd_sel, mem_rd_addr};
   wire [TILE_W:0] write_location = {mem_wr_sel, mem_wr_addr};
   logic [WORD_W-1:0] probe_word;

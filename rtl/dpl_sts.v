@@ -55,7 +55,7 @@ module dpl_sts (
   localparam ROW_W = 4;
   localparam COL_W = 4;
   localparam TILE_W = ROW_W + COL_W;
-  localparam BANK_W = 3;
+  localparam BANK_W = 2;
   localparam BANKS = 1 << BANK_W;
   localparam VALUE_W = 16;
   localparam WEIGHT_W = 8;
@@ -214,11 +214,12 @@ module dpl_sts (
       .mem_rd_data  (out_rd_data)
   );
 
-  // Tile memories, one per column modulo 8, both statistics banks in each.
-  // Modulo 4 is not enough at half resolution: with fewer than 16 beats a line
-  // the column steps by one or two, so a read and the write-back two or three
-  // beats behind it can fall four columns apart. Requests are held off in
-  // reset, when the pipeline flops are not yet known.
+  // Tile memories, one per pair of tile columns modulo 4, both statistics
+  // banks in each. Pairs rather than single columns keep the read apart from
+  // the write-back two or three segments behind it also at half resolution,
+  // where lines of 8 to 15 beats step the column by one or two and single
+  // columns modulo 4 would meet. Requests are held off in reset, when the
+  // pipeline flops are not yet known.
   wire [BANKS*WORD_W-1:0] mem_data;
   reg  [      BANK_W-1:0] acc_sel_reg;
   reg  [      BANK_W-1:0] out_sel_reg;

@@ -3,7 +3,7 @@
 module dpl_sts_acc #(
     parameter ROW_W    = 4,
     parameter COL_W    = 4,
-    parameter BANK_W   = 3,
+    parameter BANK_W   = 2,
     parameter VALUE_W  = 16,
     parameter WEIGHT_W = 8,
     parameter BIN_W    = 5,
@@ -393,13 +393,13 @@ module dpl_sts_acc #(
     end
   end
 
-  // Tile memory requests
+  // Tile memory requests, column bank from tile column bits BANK_W:1
   assign mem_rd_en = read_word;
-  assign mem_rd_sel = p1_tile_reg[BANK_W-1:0];
-  assign mem_rd_addr = {p1_bank_reg, p1_tile_reg[TILE_W-1:BANK_W]};
+  assign mem_rd_sel = p1_tile_reg[BANK_W:1];
+  assign mem_rd_addr = {p1_bank_reg, p1_tile_reg[TILE_W-1:BANK_W+1], p1_tile_reg[0]};
   assign mem_wr_en = write_back;
-  assign mem_wr_sel = seg_tile_reg[BANK_W-1:0];
-  assign mem_wr_addr = {seg_bank_reg, seg_tile_reg[TILE_W-1:BANK_W]};
+  assign mem_wr_sel = seg_tile_reg[BANK_W:1];
+  assign mem_wr_addr = {seg_bank_reg, seg_tile_reg[TILE_W-1:BANK_W+1], seg_tile_reg[0]};
   assign mem_wr_data = {
     hist_reg,
     count_reg,

@@ -5,7 +5,7 @@
 module dpl_sts_read #(
     parameter ROW_W   = 4,
     parameter COL_W   = 4,
-    parameter BANK_W  = 3,
+    parameter BANK_W  = 2,
     parameter BIN_W   = 5,
     parameter SUM_W   = 34,
     parameter LOW_W   = 32,
@@ -63,7 +63,8 @@ module dpl_sts_read #(
   wire [WORD_IDX_W-1:0] request_word = rd_addr[0+:WORD_IDX_W];
   wire mapped_word = (request_word <= 4) || (request_word >= HIST_WORD && request_word < HIST_END);
   wire hit = published && query_touched && mapped_word;
-  wire issue = pending_reg && !hold && !mem_busy[tile_reg[BANK_W-1:0]];
+  wire [BANK_W-1:0] column_bank = tile_reg[BANK_W:1];
+  wire issue = pending_reg && !hold && !mem_busy[column_bank];
 
   assign query_tile = request_tile;
 
@@ -89,8 +90,8 @@ module dpl_sts_read #(
   end
 
   assign mem_rd_en   = issue;
-  assign mem_rd_sel  = tile_reg[BANK_W-1:0];
-  assign mem_rd_addr = {bank_reg, tile_reg[TILE_W-1:BANK_W]};
+  assign mem_rd_sel  = column_bank;
+  assign mem_rd_addr = {bank_reg, tile_reg[TILE_W-1:BANK_W+1], tile_reg[0]};
 
   // Select the word
   wire [BIN_W-1:0] hist_bin = word_reg[BIN_W-1:0] - HIST_WORD[BIN_W-1:0];

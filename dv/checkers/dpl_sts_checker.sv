@@ -1,8 +1,8 @@
 // Tile statistics checker
 
 module dpl_sts_checker #(
-    parameter BANK_W = 3,
-    parameter ADDR_W = 6,
+    parameter BANK_W = 2,
+    parameter ADDR_W = 7,
     parameter WORD_W = 918
 ) (
     input logic aclk,
@@ -133,7 +133,7 @@ module dpl_sts_checker #(
     return word;
   endfunction
 
-  wire [8:0] write_entry = {acc_wr_addr[ADDR_W-1], acc_wr_addr[ADDR_W-2:0], acc_wr_sel};
+  wire [8:0] write_entry = {acc_wr_addr[ADDR_W-1], acc_wr_addr[ADDR_W-2:1], acc_wr_sel, acc_wr_addr[0]};
 
   // Mark write-backs of a discarded frame whose bank a newer frame has
   // already cleared. A beat reaches the add stage three cycles after it

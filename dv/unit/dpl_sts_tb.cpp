@@ -782,6 +782,21 @@ void case_half(StsBench& bench) {
   }
 }
 
+// Half-resolution lines of 8 to 16 beats step the tile column by one or two. Gaps between beats
+// bring the write-back two or three segments behind the read, on tiles up to four columns apart.
+// Every tile row spans two lines or more, so that tiles are read again.
+void case_half_narrow(StsBench& bench) {
+  for (uint32_t width = 64; width <= 128; width += 4) {
+    FrameSpec spec;
+    spec.width = width;
+    spec.height = 72;
+    spec.half = true;
+    spec.beat_gap = 0.3;
+    spec.codes = Codes::lane_bins;
+    publish_read_release(bench, spec);
+  }
+}
+
 // Back-to-back frames: frame_start right after the last beat, or early enough for no idle cycle at all
 void back_to_back(StsBench& bench, bool start_with_eof) {
   bench.set_next_number(65533);
@@ -1030,6 +1045,7 @@ int main(int argc, char** argv) {
       {"tile_edges", case_tile_edges},
       {"one_beat_tiles", case_one_beat_tiles},
       {"half", case_half},
+      {"half_narrow", case_half_narrow},
       {"start_lead_one", case_start_lead_one},
       {"start_lead_short", case_start_lead_short},
       {"back_to_back_barrier", case_back_to_back_barrier},
