@@ -1,18 +1,17 @@
-# Statistics merging and forwarding proof, bounded at the bmc depth below
+# Statistics merging and forwarding proof, unbounded by k-induction
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 16
+prove: mode prove
+prove: depth 4
 cover: mode cover
-cover: depth 14
+cover: depth 24
 multiclock off
 
 [engines]
-bmc: abc bmc3
-cover: smtbmc yices
+smtbmc yices
 
 [script]
 read_slang dpl_sts_acc.v dpl_sts_fwd.sv --top dpl_sts_fwd

@@ -21,17 +21,18 @@ formal-dma:
 
 .PHONY: formal-sts formal
 
-# Prove the statistics unit's same-bin merging and forwarding at a small size
+# Prove the statistics unit's same-bin merging and forwarding at a small size;
+# anything but a pass fails
 formal-sts:
-	@echo "formal-sts: checking same-bin merging and forwarding of dpl_sts"
+	@echo "formal-sts: proving same-bin merging and forwarding of dpl_sts"
 	@mkdir -p $(FORMAL_DIR)
 	@command -v sby >/dev/null || { echo "formal-sts: sby not found" >&2; exit 1; }
-	@for task in bmc cover; do \
+	@for task in prove cover; do \
 	  echo "formal-sts: running task $$task"; \
 	  log=$(CURDIR)/$(FORMAL_DIR)/sts_fwd_$$task.log; \
 	  (cd formal && sby -f -d $(CURDIR)/$(FORMAL_DIR)/sts_fwd_$$task dpl_sts_fwd.sby $$task) \
 	    > $$log 2>&1; status=$$?; \
-	  grep -E 'summary: (engine|  |unreached)|DONE' $$log; \
+	  grep -E 'summary: (engine|  |unreached|successful)|DONE' $$log; \
 	  if [ $$status -ne 0 ]; then echo "formal-sts: $$task FAILED, log in $$log"; exit 1; fi; \
 	done
 	@echo "formal-sts: passed"

@@ -33,8 +33,11 @@ module dpl_sts_checker #(
 
     // Accumulator pipeline
     input logic         read_slot,
+    input logic         p1_valid,
     input logic [  8:0] p1_location,
+    input logic [  7:0] last_tile,
     input logic         p2_valid,
+    input logic         p2_seg_start,
     input logic [  8:0] p2_location,
     input logic         p3_valid,
     input logic         p3_seg_start,
@@ -242,6 +245,21 @@ module dpl_sts_checker #(
   assert property (p3_valid && p3_seg_start && open |-> acc_wr_en)
   else $error("%m: open segment dropped");
 
+  // Lemmas of the forwarding proof: stage registers keep the last beat that
+  // passed, and a segment starts exactly where the tile changes
+  assert_stage_copies :
+  assert property (last_tile == p2_location[7:0] &&
+                   (p1_valid || p1_location == p2_location) &&
+                   (p2_valid || !p3_valid || p2_location == p3_location) &&
+                   (p3_valid || !open || p3_location == seg_location))
+  else $error("%m: a stage register lost the last beat that passed it");
+
+  assert_segment_starts :
+  assert property ((!p3_valid || !open || p3_seg_start == (p3_location != seg_location)) &&
+                   (!p2_valid || !p3_valid || p2_seg_start == (p2_location != p3_location)) &&
+                   (!p2_valid || p3_valid || !open || p2_seg_start == (p2_location != seg_location)))
+  else $error("%m: segment start does not match a change of tile");
+
   assert_no_stale_read :
   assert property (acc_rd_en |-> !(open && seg_location == p1_location) &&
                    !(p2_valid && p2_location == p1_location) &&
@@ -308,8 +326,11 @@ bind dpl_sts dpl_sts_checker u_sts_checker (
     .out_rd_sel   (out_rd_sel),
     .mem_busy     (mem_busy),
     .read_slot    (u_acc.p1_valid_reg && u_acc.seg_start),
+    .p1_valid     (u_acc.p1_valid_reg),
     .p1_location  ({u_acc.p1_bank_reg, u_acc.p1_tile_reg}),
+    .last_tile    (u_acc.last_tile_reg),
     .p2_valid     (u_acc.p2_valid_reg),
+    .p2_seg_start (u_acc.p2_seg_start_reg),
     .p2_location  ({u_acc.p2_bank_reg, u_acc.p2_tile_reg}),
     .p3_valid     (u_acc.p3_valid_reg),
     .p3_seg_start (u_acc.p3_seg_start_reg),
