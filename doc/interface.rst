@@ -268,19 +268,21 @@ thresholds (4,095) no pixel is ever hot or cold.
 and Y in bits 25:13, so the 26-bit entry read as an integer is the key
 ``8192·Y + X``, which increases in raster order. A frame uses entries 0 to
 N − 1 of the bank that ``DPC.BANK`` selects, with N = min(``COUNT``, 4096),
-or no entry when ``STATIC_EN`` is 0. You must write those entries before a
-frame uses them. An entry that was never written since reset holds an
-unknown position, and an entry written for an earlier list stays until it is
-overwritten. The list should be sorted by key, with at most one entry per
-pixel.
+or no entry when ``STATIC_EN`` is 0. ``STATIC_EN``, ``BANK`` and ``COUNT``
+are those of the set that the frame takes at its start-of-frame beat. You
+must write those entries before a frame uses them. An entry that was never
+written since reset holds an unknown position, and an entry written for an
+earlier list stays until it is overwritten. The list should be sorted by
+key, with at most one entry per pixel. It holds sensor coordinates, so one
+list for the whole sensor serves every ROI origin.
 
-The list is walked once per frame, in list order, over the beats of the
-rows that the crop keeps. These are sensor rows y0 to H − 1 of the checked
-frame, W/4 beats each, including the pixels that the geometry checker pads.
-The rows that the crop drops are not walked. Beat b of row y holds sensor
-pixels 4b to 4b + 3, with keys K = 8192·y + 4b to K + 3. At each beat, the
-walk takes entries in order, starting with the first entry it has not yet
-taken, while all of these hold:
+The list is walked once per frame, in list order, over the beats of every
+row of the checked frame. These are sensor rows 0 to H − 1, W/4 beats each,
+including the rows that the crop drops and the pixels that the geometry
+checker pads. Beat b of row y holds sensor pixels 4b to 4b + 3, with keys
+K = 8192·y + 4b to K + 3. At each beat, the walk takes entries in order,
+starting with the first entry it has not yet taken, while all of these
+hold:
 
 * fewer than four entries have been taken at this beat;
 * the entry's index is below N;
@@ -289,11 +291,13 @@ taken, while all of these hold:
 A taken entry whose key is at least K marks the pixel at its position. A
 taken entry whose key is below K lies behind the walk and has no effect. An
 entry with a key above K + 3 stops the walk for this beat and is looked at
-again at the next beat.
+again at the next beat. A mark on a pixel that the crop drops (a row above
+y0 or a column left of x0) has no effect.
 
-A sorted list whose entries lie in the kept rows of the frame, one per
-pixel, marks every one of its positions, because one beat holds at most four
-pixels. The rules above give the outcome of every other list:
+A sorted list with one entry per pixel marks every one of its positions,
+because one beat holds at most four pixels, so every listed pixel in the
+real area is corrected whatever the ROI origin. The rules above give the
+outcome of every other list:
 
 .. list-table::
    :header-rows: 1
@@ -306,12 +310,6 @@ pixels. The rules above give the outcome of every other list:
        beat.
    * - two equal entries
      - both mark the pixel if they are taken at the same beat, otherwise the second has no effect
-   * - entries above row y0
-     - they lie behind the walk at row y0 and are taken four a beat from its first beat, so entries
-       of that row's first beats can miss their beat. Leave them out of a list for an ROI with
-       y0 > 0.
-   * - entries left of column x0 in a kept row
-     - they mark a pixel that the crop drops, so they have no effect
    * - entries with X ≥ W
      - never marked, and taken behind the walk from the first beat of the next row
    * - entries with Y ≥ H
@@ -334,11 +332,16 @@ the real area is not corrected, and a real pixel with such a pixel among its
 eight neighbors is not corrected either, so that padding never makes a pixel
 look hot or cold and never enters a median.
 
-**Loading the list.** Writes through ``DEFECT_WIN`` go to the bank that the
-active set does not use, as for every table. A write applied in the cycle in
-which a frame start changes the active set goes to the bank that was not in
-use before the change. When the new set selects that bank, the new frame
-uses the written entry.
+**Loading the list.** A frame walks its list from its start-of-frame beat,
+which can come before the frame becomes active, while the previous frame
+drains and the crop drops the new frame's first rows. Writes through
+``DEFECT_WIN`` therefore go to the bank that the last frame accepted does
+not use, which is the bank that the active set does not use once that frame
+is active. A write applied in the cycle in which a start-of-frame beat is
+accepted goes to the bank that was not in use before that frame. When the
+new frame selects that bank, it uses the written entry. After
+``COMMIT_TAKEN``, writes go to the bank that the committed set does not
+select.
 
 Demosaic
 --------
@@ -720,7 +723,20 @@ frame keeps the previous frame's set. The set never changes inside a frame.
 The front end starts a frame's output only when the previous frame has left
 the pipeline and the DMA has a free frame entry (two frames can wait for
 write responses). Until then ``s_axis_video_tready`` is low, except while
-the first y0 lines of the new frame are being dropped by the crop.
+the crop drops the new frame's input before its first output beat (the
+first y0 lines, and the beats of line y0 before the one that holds pixel
+x0).
+
+Every beat that enters the pipeline, from the input or padded, is admitted
+only while every enabled plane FIFO has room for all the beats that can
+still be in flight, so ``s_axis_video_tready`` is also low while memory
+keeps the FIFOs near full. The crop appends ⌈x0/4⌉ pad beats to each kept
+line. They enter the pipeline one a cycle while the next line's dropped
+beats are taken, and the next line's first kept beat waits for them. When x0
+is not a multiple of 4 and lines come back to back, a line therefore takes
+one cycle more than its W/4 beats. A start of frame is handled no earlier
+than eight cycles after the last beat of the previous frame, and after the
+pad beats of that frame's last line.
 
 Tables
 ------
@@ -728,9 +744,11 @@ Tables
 The calibration grid, the defect list and the tone table each have two
 banks. The active set selects the bank each one uses. A write through a
 table window always goes to the bank that the active set does not use in
-the cycle the write is applied, so a load never disturbs the frame in
-flight. To load a table, write the bank that is not in use, change the bank
-field, and commit. Table windows are write-only and read as 0.
+the cycle the write is applied (for the defect list, the bank that the last
+frame accepted does not use, as "Defect correction" describes), so a load
+never disturbs the frame in flight. To load a table, write the bank that is
+not in use, change the bank field, and commit. Table windows are write-only
+and read as 0.
 
 * Defect list: entry i at ``DEFECT_WIN + 4i``, X in bits 12:0 and Y in bits
   25:13, in sensor coordinates.

@@ -12,13 +12,14 @@ module mutant_25 (
     input wire                cfg_enable,
     input wire [`DPL_X_W-1:0] nxt_width,
     input wire [`DPL_Y_W-1:0] nxt_height,
+    input wire [`DPL_X_W-1:0] nxt_x0,
     input wire [`DPL_Y_W-2:0] nxt_y0,
     input wire                frame_retired,
     input wire                dma_entry_free,
     input wire                space_ok
 );
 
-  localparam OUT_W = 82;
+  localparam OUT_W = 83;
 
   wire [OUT_W-1:0] gold_out;
   wire [OUT_W-1:0] mutant_out;
@@ -34,6 +35,7 @@ module mutant_25 (
       .cfg_enable         (cfg_enable),
       .nxt_width          (nxt_width),
       .nxt_height         (nxt_height),
+      .nxt_x0             (nxt_x0),
       .nxt_y0             (nxt_y0),
       .frame_retired      (frame_retired),
       .dma_entry_free     (dma_entry_free),
@@ -48,7 +50,10 @@ module mutant_25 (
       .m_last             (gold_out[13]),
       .m_pad              (gold_out[14]),
       .m_row_odd          (gold_out[15]),
-      .m_data             (gold_out[79:16])
+      .m_data             (gold_out[79:16]),
+      .m_walk             (gold_out[80]),
+      .m_walk_first       (gold_out[81]),
+      .m_walk_eol         (gold_out[82])
   );
 
   dpl_fe_seq_mutant u_mutant (
@@ -62,6 +67,7 @@ module mutant_25 (
       .cfg_enable         (cfg_enable),
       .nxt_width          (nxt_width),
       .nxt_height         (nxt_height),
+      .nxt_x0             (nxt_x0),
       .nxt_y0             (nxt_y0),
       .frame_retired      (frame_retired),
       .dma_entry_free     (dma_entry_free),
@@ -76,11 +82,11 @@ module mutant_25 (
       .m_last             (mutant_out[13]),
       .m_pad              (mutant_out[14]),
       .m_row_odd          (mutant_out[15]),
-      .m_data             (mutant_out[79:16])
+      .m_data             (mutant_out[79:16]),
+      .m_walk             (mutant_out[80]),
+      .m_walk_first       (mutant_out[81]),
+      .m_walk_eol         (mutant_out[82])
   );
-
-  assign gold_out[OUT_W-1:80]   = 2'b00;
-  assign mutant_out[OUT_W-1:80] = 2'b00;
 
   reg first = 1'b1;
   always @(posedge aclk) first <= 1'b0;
@@ -104,6 +110,13 @@ module mutant_25 (
       assume (u_gold.drop_rows_reg == u_mutant.drop_rows_reg);
       assume (u_gold.beat_last_reg == u_mutant.beat_last_reg);
       assume (u_gold.row_last_reg == u_mutant.row_last_reg);
+      assume (u_gold.settle_reg == u_mutant.settle_reg);
+      assume (u_gold.skip_reg == u_mutant.skip_reg);
+      assume (u_gold.tail_left_reg == u_mutant.tail_left_reg);
+      assume (u_gold.tail_end_reg == u_mutant.tail_end_reg);
+      assume (u_gold.skip_any_reg == u_mutant.skip_any_reg);
+      assume (u_gold.skip_last_reg == u_mutant.skip_last_reg);
+      assume (u_gold.tail_beats_reg == u_mutant.tail_beats_reg);
       assume (u_gold.fe_frame_start == u_mutant.fe_frame_start);
       assume (u_gold.fe_err == u_mutant.fe_err);
       assume (u_gold.fe_idle == u_mutant.fe_idle);
@@ -114,6 +127,9 @@ module mutant_25 (
       assume (u_gold.m_pad == u_mutant.m_pad);
       assume (u_gold.m_row_odd == u_mutant.m_row_odd);
       assume (u_gold.m_data == u_mutant.m_data);
+      assume (u_gold.m_walk == u_mutant.m_walk);
+      assume (u_gold.m_walk_first == u_mutant.m_walk_first);
+      assume (u_gold.m_walk_eol == u_mutant.m_walk_eol);
     end
   end
 
@@ -149,7 +165,16 @@ module mutant_25 (
       assert (u_gold.row_reg == u_mutant.row_reg);
       assert (u_gold.drop_rows_reg == u_mutant.drop_rows_reg);
       assert (u_gold.row_last_reg == u_mutant.row_last_reg);
+      assert (u_gold.settle_reg == u_mutant.settle_reg);
+      assert (u_gold.skip_reg == u_mutant.skip_reg);
+      assert (u_gold.tail_left_reg == u_mutant.tail_left_reg);
+      assert (u_gold.tail_end_reg == u_mutant.tail_end_reg);
+      assert (u_gold.skip_any_reg == u_mutant.skip_any_reg);
+      assert (u_gold.skip_last_reg == u_mutant.skip_last_reg);
+      assert (u_gold.tail_beats_reg == u_mutant.tail_beats_reg);
       assert (u_gold.m_data == u_mutant.m_data);
+      assert (u_gold.m_walk_first == u_mutant.m_walk_first);
+      assert (u_gold.m_walk_eol == u_mutant.m_walk_eol);
       assert (!loaded || u_gold.beat_last_reg == u_mutant.beat_last_reg);
       assert (loaded || u_gold.state_reg == 2'd0);
     end

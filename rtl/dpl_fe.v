@@ -13,10 +13,7 @@ module dpl_fe (
     input  wire                             cfg_enable,
     input  wire [             `DPL_X_W-1:0] nxt_width,
     input  wire [             `DPL_Y_W-1:0] nxt_height,
-    // The crop runs on the output side from the active set
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [             `DPL_X_W-1:0] nxt_x0,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [             `DPL_Y_W-2:0] nxt_y0,
     input  wire [             `DPL_X_W-1:0] act_width,
     input  wire [             `DPL_Y_W-1:0] act_height,
@@ -27,15 +24,15 @@ module dpl_fe (
     input  wire [         4*`DPL_PIX_W-1:0] act_black,
     input  wire                             act_dpc_static,
     input  wire                             act_dpc_dynamic,
-    input  wire                             act_dpc_bank,
-    input  wire [                     12:0] act_dpc_count,
+    input  wire                             list_static,
+    input  wire                             list_bank,
+    input  wire [                     12:0] list_count,
     input  wire [           `DPL_PIX_W-1:0] act_dpc_hot,
     input  wire [           `DPL_PIX_W-1:0] act_dpc_cold,
     input  wire                             dpc_wr_en,
     input  wire                             dpc_wr_bank,
     input  wire [                     11:0] dpc_wr_addr,
     input  wire [        `DPL_DEFECT_W-1:0] dpc_wr_data,
-    input  wire                             frame_start,
     output wire                             fe_sof_accept,
     output wire                             fe_frame_start,
     output wire [                      5:0] fe_err,
@@ -83,6 +80,9 @@ module dpl_fe (
   wire        seq_pad;
   wire        seq_row_odd;
   wire [63:0] seq_data;
+  wire        seq_walk;
+  wire        seq_walk_first;
+  wire        seq_walk_eol;
 
   // Register the input, so that tready depends on no input in the same cycle
   wire        slice_ready;
@@ -118,6 +118,7 @@ module dpl_fe (
       .cfg_enable         (cfg_enable),
       .nxt_width          (nxt_width),
       .nxt_height         (nxt_height),
+      .nxt_x0             (nxt_x0),
       .nxt_y0             (nxt_y0),
       .frame_retired      (frame_retired),
       .dma_entry_free     (dma_entry_free),
@@ -132,7 +133,10 @@ module dpl_fe (
       .m_last             (seq_last),
       .m_pad              (seq_pad),
       .m_row_odd          (seq_row_odd),
-      .m_data             (seq_data)
+      .m_data             (seq_data),
+      .m_walk             (seq_walk),
+      .m_walk_first       (seq_walk_first),
+      .m_walk_eol         (seq_walk_eol)
   );
 
   // Pixel conditioning
@@ -166,30 +170,29 @@ module dpl_fe (
       .m_pad     (cond_pad)
   );
 
-  // Static defect list, matched on the checked input in sensor coordinates
+  // Static defect list, walked over every row of the checked input in sensor
+  // coordinates
   wire [LANES-1:0] match_defect;
 
   dpl_fe_match u_match (
-      .aclk          (aclk),
-      .aresetn       (aresetn),
-      .act_dpc_static(act_dpc_static),
-      .act_dpc_bank  (act_dpc_bank),
-      .act_dpc_count (act_dpc_count),
-      .act_y0        (act_y0),
-      .frame_start   (frame_start),
-      .dpc_wr_en     (dpc_wr_en),
-      .dpc_wr_bank   (dpc_wr_bank),
-      .dpc_wr_addr   (dpc_wr_addr),
-      .dpc_wr_data   (dpc_wr_data),
-      .s_valid       (seq_valid),
-      .s_first       (seq_first),
-      .s_eol         (seq_eol),
-      .m_defect      (match_defect)
+      .aclk        (aclk),
+      .aresetn     (aresetn),
+      .frame_static(list_static),
+      .frame_bank  (list_bank),
+      .frame_count (list_count),
+      .dpc_wr_en   (dpc_wr_en),
+      .dpc_wr_bank (dpc_wr_bank),
+      .dpc_wr_addr (dpc_wr_addr),
+      .dpc_wr_data (dpc_wr_data),
+      .s_valid     (seq_walk),
+      .s_first     (seq_walk_first),
+      .s_eol       (seq_walk_eol),
+      .m_defect    (match_defect)
   );
 
   // Hold the conditioned pixels until their defect flags are ready. The
   // matcher needs this lead because its prefetch can only start once the
-  // frame's active set is loaded, which is after the frame's first beat.
+  // frame's settings are known, which is after the frame's first beat.
   reg     [      ALIGN-1:0] align_valid_reg;
   reg     [            2:0] align_flags_reg [0:ALIGN-1];
   reg     [LANES*PIX_W-1:0] align_data_reg  [0:ALIGN-1];
@@ -241,7 +244,7 @@ module dpl_fe (
       .aresetn   (aresetn),
       .act_width (act_width),
       .act_height(act_height),
-      .act_x0    (act_x0),
+      .act_shift (act_x0[1:0]),
       .space_ok  (space_ok),
       .s_valid   (aligned_valid),
       .s_first   (aligned_first),

@@ -10,7 +10,7 @@ module dpl_fe_crop (
     input  wire [             `DPL_X_W-1:0] act_width,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [             `DPL_Y_W-1:0] act_height,
-    input  wire [             `DPL_X_W-1:0] act_x0,
+    input  wire [                      1:0] act_shift,
     input  wire                             space_ok,
     input  wire                             s_valid,
     input  wire                             s_first,
@@ -37,24 +37,17 @@ module dpl_fe_crop (
 
   // Crop geometry of the active frame
   reg [       1:0] shift_reg;
-  reg [  BEAT_W:0] drop_load_reg;
-  reg              keep_load_reg;
   reg [BEAT_W-1:0] beat_last_reg;
   reg [ ROW_W-1:0] row_last_reg;
 
   always @(posedge aclk) begin
-    shift_reg     <= act_x0[1:0];
-    drop_load_reg <= {1'b0, act_x0[`DPL_X_W-1:2]} + {{BEAT_W{1'b0}}, (act_x0[1:0] != 2'd0)};
-    keep_load_reg <= (act_x0 == {`DPL_X_W{1'b0}});
+    shift_reg     <= act_shift;
     beat_last_reg <= act_width[`DPL_X_W-1:2] - 1'b1;
     row_last_reg  <= act_height - 1'b1;
   end
 
   // Control state
-  reg     [             BEAT_W:0] drop_reg;
-  reg                             keep_reg;
-  reg                             tail_reg;
-  reg                             tail_first_reg;
+  reg                             opening_reg;
   reg                             fill_reg;
   reg     [           BEAT_W-1:0] col_reg;
   reg     [            ROW_W-1:0] row_reg;
@@ -62,34 +55,31 @@ module dpl_fe_crop (
   // Previous beat, as pixel entries {defect, pad, sat, value}
   reg     [(LANES-1)*ENTRY_W-1:0] hold_reg;
 
-  // The tail of a line needs no space check, because its beats stand in for
-  // the dropped beats at the start of the next line, which were admitted with
-  // space. Pad rows after the last line are created here and need it.
-  wire    [             BEAT_W:0] drop_now = s_first ? drop_load_reg : drop_reg;
-  wire                            produce = s_valid && (s_first ? keep_load_reg : keep_reg);
-  wire                            fill_step = fill_reg && !tail_reg && space_ok;
-  wire                            pad_step = fill_step || (tail_reg && !tail_first_reg);
-  wire                            step = tail_reg || produce || fill_step;
+  // The geometry checker sends each kept row from the beat that holds pixel
+  // x0 on, followed by its pad tail. With x0 inside a beat, that first beat
+  // only fills the holding register. Pad rows after the last line are
+  // created here and need space.
+  wire                            opening = s_first || opening_reg;
+  wire                            produce = s_valid && !(opening && (shift_reg != 2'd0));
+  wire                            fill_step = fill_reg && space_ok;
+  wire                            step = produce || fill_step;
   wire                            at_col_last = (col_reg == beat_last_reg);
   wire                            at_row_last = (row_reg == row_last_reg);
 
-  // Pack the incoming beat and a pad beat that ends a line
+  // Pack the incoming beat, with no list mark on a pad pixel
   reg     [    LANES*ENTRY_W-1:0] incoming;
-  reg     [    LANES*ENTRY_W-1:0] upper;
   integer                         lane;
 
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       incoming[lane*ENTRY_W+:ENTRY_W] = {
-        s_defect[lane], s_pad[lane], s_sat[lane], s_data[lane*PIX_W+:PIX_W]
+        s_defect[lane] && !s_pad[lane], s_pad[lane], s_sat[lane], s_data[lane*PIX_W+:PIX_W]
       };
-      upper[lane*ENTRY_W+:ENTRY_W] = tail_reg ? {1'b0, 1'b1, 1'b0, {PIX_W{1'b0}}} :
-          incoming[lane*ENTRY_W+:ENTRY_W];
     end
   end
 
   // Realign lanes across the previous and the incoming beat
-  wire [(2*LANES-2)*ENTRY_W-1:0] pair = {upper[0+:(LANES-1)*ENTRY_W], hold_reg};
+  wire [(2*LANES-2)*ENTRY_W-1:0] pair = {incoming[0+:(LANES-1)*ENTRY_W], hold_reg};
   reg  [      LANES*ENTRY_W-1:0] aligned;
 
   always @(*) begin
@@ -97,42 +87,20 @@ module dpl_fe_crop (
       2'd1:    aligned = pair[0*ENTRY_W+:LANES*ENTRY_W];
       2'd2:    aligned = pair[1*ENTRY_W+:LANES*ENTRY_W];
       2'd3:    aligned = pair[2*ENTRY_W+:LANES*ENTRY_W];
-      default: aligned = upper;
+      default: aligned = incoming;
     endcase
   end
 
-  // Track the input line and the output position
+  // Track the input rows and the output position
   always @(posedge aclk) begin
     if (!aresetn) begin
-      drop_reg <= {(BEAT_W + 1) {1'b0}};
-      keep_reg <= 1'b1;
-      tail_reg <= 1'b0;
-      tail_first_reg <= 1'b0;
-      fill_reg <= 1'b0;
-      col_reg <= {BEAT_W{1'b0}};
-      row_reg <= {ROW_W{1'b0}};
+      opening_reg <= 1'b0;
+      fill_reg    <= 1'b0;
+      col_reg     <= {BEAT_W{1'b0}};
+      row_reg     <= {ROW_W{1'b0}};
     end else begin
       if (s_valid) begin
-        if (s_eol) begin
-          drop_reg <= drop_load_reg;
-          keep_reg <= keep_load_reg;
-        end else if (drop_now != {(BEAT_W + 1) {1'b0}}) begin
-          drop_reg <= drop_now - 1'b1;
-          keep_reg <= (drop_now == {{BEAT_W{1'b0}}, 1'b1});
-        end else begin
-          drop_reg <= {(BEAT_W + 1) {1'b0}};
-          keep_reg <= 1'b1;
-        end
-      end
-
-      if (s_valid && s_eol && !keep_load_reg) begin
-        tail_reg       <= 1'b1;
-        tail_first_reg <= 1'b1;
-      end else if (tail_reg) begin
-        tail_first_reg <= 1'b0;
-        if (at_col_last) begin
-          tail_reg <= 1'b0;
-        end
+        opening_reg <= s_eol;
       end
 
       if (s_valid && s_last && !(step && at_col_last && at_row_last)) begin
@@ -172,7 +140,7 @@ module dpl_fe_crop (
       m_sof <= (col_reg == {BEAT_W{1'b0}}) && (row_reg == {ROW_W{1'b0}});
       m_eof <= at_col_last && at_row_last;
       for (lane = 0; lane < LANES; lane = lane + 1) begin
-        if (pad_step) begin
+        if (fill_step) begin
           m_data[lane*PIX_W+:PIX_W] <= {PIX_W{1'b0}};
           m_sat[lane]               <= 1'b0;
           m_pad[lane]               <= 1'b1;

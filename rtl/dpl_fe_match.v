@@ -5,11 +5,9 @@
 module dpl_fe_match (
     input  wire                     aclk,
     input  wire                     aresetn,
-    input  wire                     act_dpc_static,
-    input  wire                     act_dpc_bank,
-    input  wire [             12:0] act_dpc_count,
-    input  wire [     `DPL_Y_W-2:0] act_y0,
-    input  wire                     frame_start,
+    input  wire                     frame_static,
+    input  wire                     frame_bank,
+    input  wire [             12:0] frame_count,
     input  wire                     dpc_wr_en,
     input  wire                     dpc_wr_bank,
     input  wire [             11:0] dpc_wr_addr,
@@ -35,9 +33,10 @@ module dpl_fe_match (
   localparam DELAY = 5;
   localparam [HELD_W-1:0] CAPACITY = SLOTS;
 
-  // Entry count of the frame
-  wire [COUNT_W-1:0] entries_listed = act_dpc_count[12] ? `DPL_DEFECTS : act_dpc_count[COUNT_W-1:0];
-  wire [COUNT_W-1:0] entries = act_dpc_static ? entries_listed : {COUNT_W{1'b0}};
+  // Entry count of the frame, from the set it takes at its first beat
+  wire frame_start = s_valid && s_first;
+  wire [COUNT_W-1:0] entries_listed = frame_count[12] ? `DPL_DEFECTS : frame_count[COUNT_W-1:0];
+  wire [COUNT_W-1:0] entries = frame_static ? entries_listed : {COUNT_W{1'b0}};
   wire [ADDR_W:0] words = entries[COUNT_W-1:2] + {{ADDR_W{1'b0}}, (entries[1:0] != 2'd0)};
 
   // Read the word of a list write, then write it back merged
@@ -64,14 +63,15 @@ module dpl_fe_match (
     end
   end
 
-  // Prefetch control. Reads start two cycles after the active set loads, once
-  // a list write that was already under way has reached the bank that the new
-  // frame reads.
+  // Prefetch control. Reads start two cycles after the frame's first beat,
+  // once a list write that was already under way has reached the bank that
+  // the new frame reads.
   reg               wait_reg;
   reg               fetch_on_reg;
   reg  [  ADDR_W:0] fetch_word_reg;
   reg  [  ADDR_W:0] words_reg;
   reg               landing_reg;
+  reg               bank_reg;
   reg               read_bank_reg;
   reg  [HELD_W-1:0] held_reg;
 
@@ -86,6 +86,7 @@ module dpl_fe_match (
       fetch_word_reg <= {(ADDR_W + 1) {1'b0}};
       words_reg      <= {(ADDR_W + 1) {1'b0}};
       landing_reg    <= 1'b0;
+      bank_reg       <= 1'b0;
     end else begin
       wait_reg    <= frame_start;
       landing_reg <= fetch;
@@ -93,6 +94,7 @@ module dpl_fe_match (
         fetch_on_reg   <= 1'b0;
         fetch_word_reg <= {(ADDR_W + 1) {1'b0}};
         words_reg      <= words;
+        bank_reg       <= frame_bank;
       end else begin
         if (wait_reg) begin
           fetch_on_reg <= 1'b1;
@@ -106,7 +108,7 @@ module dpl_fe_match (
 
   always @(posedge aclk) begin
     if (fetch) begin
-      read_bank_reg <= act_dpc_bank;
+      read_bank_reg <= bank_reg;
     end
   end
 
@@ -129,7 +131,7 @@ module dpl_fe_match (
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
       wire write_read = dpc_wr_en && (dpc_wr_bank == bank);
       wire write_store = write_back_reg && (write_bank_reg == bank);
-      wire fetch_here = fetch && (act_dpc_bank == bank);
+      wire fetch_here = fetch && (bank_reg == bank);
       reg [ADDR_W-1:0] address;
 
       always @(*) begin
@@ -158,9 +160,8 @@ module dpl_fe_match (
 
   wire [WORD_W-1:0] landing_word = bank_rdata[read_bank_reg];
 
-  // Delay the beats to meet the window. A frame's first beat leaves the
-  // geometry checker one cycle before the active set loads, the prefetch
-  // then waits two cycles, and its first two words are in the window three
+  // Delay the beats to meet the window. The prefetch waits two cycles after
+  // the frame's first beat, and its first two words are in the window three
   // cycles after its first read.
   reg  [ DELAY-1:0] beat_valid_reg;
   reg  [ DELAY-1:0] beat_first_reg;
@@ -184,8 +185,7 @@ module dpl_fe_match (
   reg [POS_W-1:0] position_reg;
   reg compare_reg;
 
-  wire [POS_W-1:0] position_now = beat_first_reg[DELAY-1] ? {act_y0, {BEAT_W{1'b0}}} :
-      next_position_reg;
+  wire [POS_W-1:0] position_now = beat_first_reg[DELAY-1] ? {POS_W{1'b0}} : next_position_reg;
   wire [ROW_W-1:0] row_now = position_now[POS_W-1:BEAT_W];
 
   always @(posedge aclk) begin

@@ -16,6 +16,7 @@ module dpl_fe_seq (
     input  wire [`DPL_X_W-1:0] nxt_width,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [`DPL_Y_W-1:0] nxt_height,
+    input  wire [`DPL_X_W-1:0] nxt_x0,
     input  wire [`DPL_Y_W-2:0] nxt_y0,
     input  wire                frame_retired,
     input  wire                dma_entry_free,
@@ -30,12 +31,19 @@ module dpl_fe_seq (
     output reg                 m_last,
     output reg                 m_pad,
     output reg                 m_row_odd,
-    output reg  [        63:0] m_data
+    output reg  [        63:0] m_data,
+    output reg                 m_walk,
+    output reg                 m_walk_first,
+    output reg                 m_walk_eol
 );
 
   localparam BEAT_W = `DPL_X_W - 2;
   localparam ROW_W = `DPL_Y_W;
   localparam DROP_W = `DPL_Y_W - 1;
+
+  // Count down after each list-walk beat, so that the next frame's walk
+  // starts only once the matcher has compared the previous frame's last beat
+  localparam [2:0] SETTLE = 3'd7;
 
   localparam [1:0] ST_WAIT = 2'd0;
   localparam [1:0] ST_LINE = 2'd1;
@@ -67,6 +75,7 @@ module dpl_fe_seq (
   reg               armed_reg;
   reg               armed_next;
   reg  [       1:0] in_flight_reg;
+  reg  [       2:0] settle_reg;
 
   // Position in the input frame
   reg  [BEAT_W-1:0] beat_reg;
@@ -75,12 +84,26 @@ module dpl_fe_seq (
   reg  [ ROW_W-1:0] row_next;
   reg  [DROP_W-1:0] drop_rows_reg;
   reg  [DROP_W-1:0] drop_rows_next;
+  reg               skip_reg;
+  reg               skip_next;
+
+  // Pad beats still owed at the end of the last kept row
+  reg  [BEAT_W-1:0] tail_left_reg;
+  reg  [BEAT_W-1:0] tail_left_next;
+  reg               tail_end_reg;
+  reg               tail_end_next;
 
   // Geometry of the open frame
   reg  [BEAT_W-1:0] beat_last_reg;
   reg  [BEAT_W-1:0] beat_last_next;
   reg  [ ROW_W-1:0] row_last_reg;
   reg  [ ROW_W-1:0] row_last_next;
+  reg               skip_any_reg;
+  reg               skip_any_next;
+  reg  [BEAT_W-1:0] skip_last_reg;
+  reg  [BEAT_W-1:0] skip_last_next;
+  reg  [BEAT_W-1:0] tail_beats_reg;
+  reg  [BEAT_W-1:0] tail_beats_next;
 
   // Events of this cycle
   reg               port_ready;
@@ -90,6 +113,9 @@ module dpl_fe_seq (
   reg               emit_row_odd;
   reg               emit_eol;
   reg               emit_end;
+  reg               walk;
+  reg               walk_first;
+  reg               walk_eol;
   reg               sof_take;
   reg  [       5:0] err_next;
 
@@ -103,14 +129,30 @@ module dpl_fe_seq (
   wire              at_row_last = (row_reg == row_last_reg);
   wire              nosof_at_last = (nosof_lines_reg == row_last_reg);
   wire              new_kept = (nxt_y0 == {DROP_W{1'b0}});
+  wire              tail_busy = (tail_left_reg != {BEAT_W{1'b0}});
+  wire              tail_step = tail_busy && space_ok;
+  wire              settled = (settle_reg == 3'd0);
+
+  // Beats left of the one holding pixel x0 are only walked, and the rest of
+  // a kept row waits for the previous row's tail
+  wire              walk_only = !row_kept || skip_reg;
+  wire              slot_ok = gate && !tail_busy;
+  wire              row_tail = row_kept && (tail_beats_reg != {BEAT_W{1'b0}});
+  wire              skip_more = skip_reg && (beat_reg != skip_last_reg);
+  wire              row_cut = !row_kept && (pad_frame_reg || !cfg_enable);
+
+  // Crop geometry of a frame accepted in this cycle
+  wire [BEAT_W-1:0] new_skip = nxt_x0[`DPL_X_W-1:2];
+  wire              new_part = (nxt_x0[1:0] != 2'd0);
+  wire              new_emit = new_kept && (new_skip == {BEAT_W{1'b0}});
 
   // Decide readiness
   always @(*) begin
     port_ready = 1'b1;
     if (cfg_enable) begin
       case (state_reg)
-        ST_WAIT:   port_ready = !new_kept || gate_new;
-        ST_LINE:   port_ready = !in_sof && (!row_kept || gate);
+        ST_WAIT:   port_ready = settled && !tail_busy && (!new_emit || gate_new);
+        ST_LINE:   port_ready = !in_sof && (walk_only || slot_ok);
         ST_EXCESS: port_ready = !in_sof;
         default:   port_ready = 1'b0;
       endcase
@@ -135,14 +177,23 @@ module dpl_fe_seq (
     beat_next         = beat_reg;
     row_next          = row_reg;
     drop_rows_next    = drop_rows_reg;
+    skip_next         = skip_reg;
+    tail_left_next    = tail_left_reg;
+    tail_end_next     = tail_end_reg;
     beat_last_next    = beat_last_reg;
     row_last_next     = row_last_reg;
+    skip_any_next     = skip_any_reg;
+    skip_last_next    = skip_last_reg;
+    tail_beats_next   = tail_beats_reg;
     emit              = 1'b0;
     emit_pad          = 1'b0;
     emit_first        = !armed_reg;
     emit_row_odd      = row_reg[0];
-    emit_eol          = at_beat_last;
-    emit_end          = at_beat_last && at_row_last;
+    emit_eol          = at_beat_last && !row_tail;
+    emit_end          = at_beat_last && !row_tail && at_row_last;
+    walk              = 1'b0;
+    walk_first        = 1'b0;
+    walk_eol          = at_beat_last;
     sof_take          = 1'b0;
     err_next          = 6'd0;
 
@@ -153,17 +204,24 @@ module dpl_fe_seq (
         end else if (port_accept && in_sof) begin
           // Open a frame at the start-of-frame beat
           sof_take         = 1'b1;
-          armed_next       = new_kept;
+          armed_next       = new_emit;
           after_frame_next = 1'b0;
           extra_seen_next  = 1'b0;
           nosof_seen_next  = 1'b0;
           nosof_lines_next = {ROW_W{1'b0}};
           beat_last_next   = nxt_width[`DPL_X_W-1:2] - 1'b1;
           row_last_next    = nxt_height - 1'b1;
+          skip_any_next    = (new_skip != {BEAT_W{1'b0}});
+          skip_last_next   = new_skip - 1'b1;
+          tail_beats_next  = new_skip + {{(BEAT_W - 1) {1'b0}}, new_part};
           row_next         = {ROW_W{1'b0}};
           beat_next        = {{(BEAT_W - 1) {1'b0}}, 1'b1};
           drop_rows_next   = nxt_y0;
-          emit             = new_kept;
+          skip_next        = (new_skip[BEAT_W-1:1] != {(BEAT_W - 1) {1'b0}});
+          walk             = 1'b1;
+          walk_first       = 1'b1;
+          walk_eol         = 1'b0;
+          emit             = new_emit;
           emit_first       = 1'b1;
           emit_row_odd     = 1'b0;
           emit_eol         = 1'b0;
@@ -200,15 +258,20 @@ module dpl_fe_seq (
           state_next              = ST_PAD;
           pad_frame_next          = 1'b1;
         end else if (port_accept) begin
-          emit = row_kept;
-          if (row_kept) begin
+          walk = 1'b1;
+          emit = !walk_only;
+          if (!walk_only) begin
             armed_next = 1'b1;
           end
           if (at_beat_last) begin
             beat_next = {BEAT_W{1'b0}};
             row_next  = row_reg + 1'b1;
+            skip_next = skip_any_reg;
             if (!row_kept) begin
               drop_rows_next = drop_rows_reg - 1'b1;
+            end else begin
+              tail_left_next = tail_beats_reg;
+              tail_end_next  = at_row_last;
             end
             if (!s_axis_video_tlast) begin
               state_next        = ST_EXCESS;
@@ -219,6 +282,7 @@ module dpl_fe_seq (
             end
           end else begin
             beat_next = beat_reg + 1'b1;
+            skip_next = skip_more;
             if (s_axis_video_tlast) begin
               err_next[ERR_SHORT_LINE] = 1'b1;
               state_next               = ST_PAD;
@@ -257,21 +321,27 @@ module dpl_fe_seq (
       end
 
       default: begin
-        // Pad a kept row beat by beat, skip a dropped row in one cycle
+        // Pad beat by beat, and skip a dropped row in one cycle once the frame
+        // is cut short, because no later pixel can then be corrected
         if (!cfg_enable) begin
           pad_frame_next = 1'b1;
         end
-        if (!row_kept || gate) begin
-          emit     = row_kept;
+        if (row_cut || walk_only || slot_ok) begin
+          walk     = !row_cut;
+          emit     = !walk_only;
           emit_pad = 1'b1;
-          if (row_kept) begin
+          if (!walk_only) begin
             armed_next = 1'b1;
           end
-          if (at_beat_last || !row_kept) begin
+          if (at_beat_last || row_cut) begin
             beat_next = {BEAT_W{1'b0}};
             row_next  = row_reg + 1'b1;
+            skip_next = skip_any_reg;
             if (!row_kept) begin
               drop_rows_next = drop_rows_reg - 1'b1;
+            end else begin
+              tail_left_next = tail_beats_reg;
+              tail_end_next  = at_row_last;
             end
             if (at_row_last) begin
               state_next       = ST_WAIT;
@@ -281,10 +351,22 @@ module dpl_fe_seq (
             end
           end else begin
             beat_next = beat_reg + 1'b1;
+            skip_next = skip_more;
           end
         end
       end
     endcase
+
+    // Emit the pad tail of the last kept row, one beat a cycle with space,
+    // while the next row's dropped beats are walked
+    if (tail_step) begin
+      emit           = 1'b1;
+      emit_pad       = 1'b1;
+      emit_first     = 1'b0;
+      emit_eol       = (tail_left_reg == {{(BEAT_W - 1) {1'b0}}, 1'b1});
+      emit_end       = emit_eol && tail_end_reg;
+      tail_left_next = tail_left_reg - 1'b1;
+    end
   end
 
   assign fe_sof_accept = sof_take;
@@ -301,15 +383,23 @@ module dpl_fe_seq (
       nosof_lines_reg  <= {ROW_W{1'b0}};
       armed_reg        <= 1'b0;
       in_flight_reg    <= 2'd0;
+      settle_reg       <= 3'd0;
       beat_reg         <= {BEAT_W{1'b0}};
       row_reg          <= {ROW_W{1'b0}};
       drop_rows_reg    <= {DROP_W{1'b0}};
+      skip_reg         <= 1'b0;
+      tail_left_reg    <= {BEAT_W{1'b0}};
+      tail_end_reg     <= 1'b0;
       beat_last_reg    <= {BEAT_W{1'b0}};
       row_last_reg     <= {ROW_W{1'b0}};
+      skip_any_reg     <= 1'b0;
+      skip_last_reg    <= {BEAT_W{1'b0}};
+      tail_beats_reg   <= {BEAT_W{1'b0}};
       fe_frame_start   <= 1'b0;
       fe_err           <= 6'd0;
       fe_idle          <= 1'b1;
       m_valid          <= 1'b0;
+      m_walk           <= 1'b0;
     end else begin
       state_reg <= state_next;
       pad_frame_reg <= pad_frame_next;
@@ -320,20 +410,28 @@ module dpl_fe_seq (
       nosof_lines_reg <= nosof_lines_next;
       armed_reg <= armed_next;
       in_flight_reg <= in_flight_reg + {1'b0, fe_frame_start} - {1'b0, frame_retired};
+      settle_reg <= walk ? SETTLE : settle_reg - {2'b00, !settled};
       beat_reg <= beat_next;
       row_reg <= row_next;
       drop_rows_reg <= drop_rows_next;
+      skip_reg <= skip_next;
+      tail_left_reg <= tail_left_next;
+      tail_end_reg <= tail_end_next;
       beat_last_reg <= beat_last_next;
       row_last_reg <= row_last_next;
+      skip_any_reg <= skip_any_next;
+      skip_last_reg <= skip_last_next;
+      tail_beats_reg <= tail_beats_next;
       fe_frame_start <= emit && emit_first;
       fe_err <= err_next;
       fe_idle          <= (state_next == ST_WAIT) && (in_flight_reg == 2'd0) &&
-          !fe_frame_start && !(emit && emit_first);
+          (tail_left_next == {BEAT_W{1'b0}}) && !fe_frame_start && !(emit && emit_first);
       m_valid <= emit;
+      m_walk <= walk;
     end
   end
 
-  // Register the emitted beat
+  // Register the emitted beat and the walked position
   always @(posedge aclk) begin
     if (emit) begin
       m_first   <= emit_first;
@@ -342,6 +440,10 @@ module dpl_fe_seq (
       m_pad     <= emit_pad;
       m_row_odd <= emit_row_odd;
       m_data    <= s_axis_video_tdata;
+    end
+    if (walk) begin
+      m_walk_first <= walk_first;
+      m_walk_eol   <= walk_eol;
     end
   end
 

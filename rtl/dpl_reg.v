@@ -74,6 +74,11 @@ module dpl_reg (
     output wire [`DPL_X_W-1:0] nxt_x0,
     output wire [`DPL_Y_W-2:0] nxt_y0,
 
+    // List settings of the frame accepted last
+    output wire        list_static,
+    output wire        list_bank,
+    output wire [12:0] list_count,
+
     // Frame events
     input  wire                    fe_sof_accept,
     input  wire                    fe_frame_start,
@@ -246,7 +251,10 @@ module dpl_reg (
       .nxt_width        (nxt_width),
       .nxt_height       (nxt_height),
       .nxt_x0           (nxt_x0),
-      .nxt_y0           (nxt_y0)
+      .nxt_y0           (nxt_y0),
+      .list_static      (list_static),
+      .list_bank        (list_bank),
+      .list_count       (list_count)
   );
 
   // Table windows
@@ -256,7 +264,7 @@ module dpl_reg (
       .wr_en            (wr_en),
       .wr_offset        (wr_offset),
       .wr_data          (wr_data),
-      .act_dpc_bank     (act_dpc_bank),
+      .list_bank        (list_bank),
       .act_cal_bank     (act_cal_bank),
       .act_map_tone_bank(act_map_tone_bank),
       .dpc_wr_en        (dpc_wr_en),

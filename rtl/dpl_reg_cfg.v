@@ -58,7 +58,12 @@ module dpl_reg_cfg (
     output wire [`DPL_X_W-1:0] nxt_width,
     output wire [`DPL_Y_W-1:0] nxt_height,
     output wire [`DPL_X_W-1:0] nxt_x0,
-    output wire [`DPL_Y_W-2:0] nxt_y0
+    output wire [`DPL_Y_W-2:0] nxt_y0,
+
+    // List settings of the frame accepted last
+    output wire        list_static,
+    output wire        list_bank,
+    output wire [12:0] list_count
 );
 
   localparam SLOTS = `DPL_SLOTS;
@@ -582,6 +587,13 @@ module dpl_reg_cfg (
       nxt_geom_reg <= pending_next ? legal_geom(shadow_geom_next) : snapshot_next[SET_W-1-:GEOM_W];
     end
   end
+
+  // Pick the list settings out of the snapshot, counting fields from its end
+  localparam DPC_COUNT_AT = PLANE_W + 8 + 16 + 1 + 4 + 8 + 2 * PIX_W;
+
+  assign list_count = snapshot_reg[DPC_COUNT_AT+:13];
+  assign list_bank = snapshot_reg[DPC_COUNT_AT+13];
+  assign list_static = snapshot_reg[DPC_COUNT_AT+15];
 
   assign pending = pending_reg;
   assign commit_taken = take;

@@ -12,8 +12,9 @@ module dpl_reg_table (
     input wire [31:0] wr_offset,
     input wire [31:0] wr_data,
 
-    // Banks in use by the active set
-    input wire act_dpc_bank,
+    // Banks in use, the list's by the frame accepted last and the others by
+    // the active set
+    input wire list_bank,
     input wire act_cal_bank,
     input wire act_map_tone_bank,
 
@@ -75,7 +76,7 @@ module dpl_reg_table (
   end
 
   always @(posedge aclk) begin
-    dpc_wr_bank  <= !act_dpc_bank;
+    dpc_wr_bank  <= !list_bank;
     dpc_wr_addr  <= wr_offset[DEFECT_SPAN_W-1:2];
     dpc_wr_data  <= wr_data[`DPL_DEFECT_W-1:0];
     cal_wr_bank  <= !act_cal_bank;

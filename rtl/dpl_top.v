@@ -78,8 +78,12 @@ module dpl_top (
   wire [7:0]                             act_dms_ratio;
   wire                                   act_dpc_static;
   wire                                   act_dpc_dynamic;
+  // The list walk runs from the snapshot, so the active bank and count are
+  // not read
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                                   act_dpc_bank;
   wire [12:0]                            act_dpc_count;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [`DPL_PIX_W-1:0]                  act_dpc_hot;
   wire [`DPL_PIX_W-1:0]                  act_dpc_cold;
   wire [7:0]                             act_map_gain;
@@ -97,6 +101,11 @@ module dpl_top (
   wire [`DPL_Y_W-1:0]                    nxt_height;
   wire [`DPL_X_W-1:0]                    nxt_x0;
   wire [`DPL_Y_W-2:0]                    nxt_y0;
+
+  // List settings of the frame accepted last
+  wire                                   list_static;
+  wire                                   list_bank;
+  wire [12:0]                            list_count;
 
   // Frame events
   wire                                   fe_sof_accept;
@@ -257,6 +266,9 @@ module dpl_top (
       .nxt_height        (nxt_height),
       .nxt_x0            (nxt_x0),
       .nxt_y0            (nxt_y0),
+      .list_static       (list_static),
+      .list_bank         (list_bank),
+      .list_count        (list_count),
       .fe_sof_accept     (fe_sof_accept),
       .fe_frame_start    (fe_frame_start),
       .frame_start       (frame_start),
@@ -318,15 +330,15 @@ module dpl_top (
       .act_black           (act_black),
       .act_dpc_static      (act_dpc_static),
       .act_dpc_dynamic     (act_dpc_dynamic),
-      .act_dpc_bank        (act_dpc_bank),
-      .act_dpc_count       (act_dpc_count),
+      .list_static         (list_static),
+      .list_bank           (list_bank),
+      .list_count          (list_count),
       .act_dpc_hot         (act_dpc_hot),
       .act_dpc_cold        (act_dpc_cold),
       .dpc_wr_en           (dpc_wr_en),
       .dpc_wr_bank         (dpc_wr_bank),
       .dpc_wr_addr         (dpc_wr_addr),
       .dpc_wr_data         (dpc_wr_data),
-      .frame_start         (frame_start),
       .fe_sof_accept       (fe_sof_accept),
       .fe_frame_start      (fe_frame_start),
       .fe_err              (fe_err),

@@ -26,21 +26,22 @@ module dpl_fe_checker (
     input logic                             dma_entry_free,
     input logic                             space_ok,
     input logic                             seq_valid,
+    input logic                             crop_in_valid,
     input logic                             crop_valid,
-    input logic                             crop_tail_active,
     input logic                             crop_fill_active,
     input logic                             window_flush_active,
-    input logic                             crop_produce,
     input logic                             line_pending_valid,
     input logic                             line_pending_load,
     input logic                             line_write,
-    input logic                             frame_start,
     input logic                             act_dpc_static,
     input logic                             act_dpc_dynamic,
-    input logic                             act_dpc_bank,
-    input logic [                     12:0] act_dpc_count,
     input logic                             dpc_wr_en,
     input logic                             dpc_wr_bank,
+    input logic                             match_start,
+    input logic                             match_busy,
+    input logic                             match_bank,
+    input logic [                     12:0] match_entries,
+    input logic                             match_fetch_on,
     input logic                             match_fetch,
     input logic                             match_landing,
     input logic                             match_write_back,
@@ -127,8 +128,8 @@ module dpl_fe_checker (
       consumed <= '0;
       landed <= '0;
       retired <= '0;
-    end else if (frame_start) begin
-      list_entries <= !act_dpc_static ? 13'd0 : act_dpc_count[12] ? 13'd4096 : act_dpc_count;
+    end else if (match_start) begin
+      list_entries <= match_entries;
       consumed <= '0;
       landed <= '0;
       retired <= '0;
@@ -240,12 +241,18 @@ module dpl_fe_checker (
 
   a_pad_rows_with_space :
   assert property (@(posedge aclk) disable iff (!aresetn)
-      crop_fill_active && !crop_tail_active && !space_ok |=> !crop_valid);
+      crop_fill_active && !space_ok |=> !crop_valid);
+
+  // The crop adds no beat beyond its input and its pad rows
+  a_crop_one_for_one :
+  assert property (@(posedge aclk) disable iff (!aresetn) crop_valid |-> $past(
+      crop_in_valid || (crop_fill_active && space_ok)
+  ));
+
+  a_fill_without_input :
+  assert property (@(posedge aclk) disable iff (!aresetn) crop_fill_active |-> !crop_in_valid);
 
   // No two sources meet in one cycle
-  a_tail_alone :
-  assert property (@(posedge aclk) disable iff (!aresetn) crop_tail_active |-> !crop_produce);
-
   a_flush_alone :
   assert property (@(posedge aclk) disable iff (!aresetn) window_flush_active |-> !crop_valid);
 
@@ -266,25 +273,25 @@ module dpl_fe_checker (
   assert property (@(posedge aclk) disable iff (!aresetn)
       m_valid |-> m_eof == (m_eol && out_row == row_last));
 
-  // List writes reach the bank the active set does not use. Only a write in
-  // the cycle the active set loads can land in the new frame's bank.
+  // List writes never reach the bank that a walk reads, so no fetch shares a
+  // port with them
   a_list_write_spaced :
   assert property (@(posedge aclk) disable iff (!aresetn) dpc_wr_en |=> !dpc_wr_en);
 
-  a_list_write_inactive :
+  a_list_write_idle_bank :
   assert property (@(posedge aclk) disable iff (!aresetn)
-      dpc_wr_en && !frame_start |-> dpc_wr_bank != act_dpc_bank);
+      match_fetch_on |-> !(dpc_wr_en && dpc_wr_bank == match_bank) &&
+      !(match_write_back && match_write_bank == match_bank));
 
-  // The prefetch starts two cycles after the load and never shares a port
-  a_fetch_after_load :
-  assert property (@(posedge aclk) disable iff (!aresetn) match_fetch |-> !frame_start && !$past(
-      frame_start
+  // A walk starts once the previous frame's last beat is compared
+  a_walk_apart :
+  assert property (@(posedge aclk) disable iff (!aresetn) match_start |-> !match_busy);
+
+  // The prefetch starts two cycles after the frame's first beat
+  a_fetch_after_start :
+  assert property (@(posedge aclk) disable iff (!aresetn) match_fetch |-> !match_start && !$past(
+      match_start
   ));
-
-  a_fetch_port_alone :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      match_fetch |-> !(dpc_wr_en && dpc_wr_bank == act_dpc_bank) &&
-      !(match_write_back && match_write_bank == act_dpc_bank));
 
   // The window holds every entry the rule can take, so it never underflows
   a_prefetch_ready :
@@ -293,7 +300,7 @@ module dpl_fe_checker (
 
   a_words_accounted :
   assert property (@(posedge aclk) disable iff (!aresetn)
-      !frame_start |-> 11'(match_held) + retired == landed && match_held <= 3'd4);
+      !match_start |-> 11'(match_held) + retired == landed && match_held <= 3'd4);
 
   // Entries leave in list order, at most four a beat, none twice
   a_take_prefix :
@@ -308,13 +315,13 @@ module dpl_fe_checker (
   assert property (@(posedge aclk) disable iff (!aresetn) !match_compare |-> match_taken == '0);
 
   a_entries_accounted :
-  assert property (@(posedge aclk) disable iff (!aresetn) !frame_start && !$past(
-      frame_start
+  assert property (@(posedge aclk) disable iff (!aresetn) !match_start && !$past(
+      match_start
   ) |-> consumed + match_left == list_entries);
 
   a_head_in_order :
-  assert property (@(posedge aclk) disable iff (!aresetn) !frame_start && !$past(
-      frame_start
+  assert property (@(posedge aclk) disable iff (!aresetn) !match_start && !$past(
+      match_start
   ) |-> match_head == consumed[1:0]);
 
   // Correction off passes the window's center unchanged
@@ -366,21 +373,22 @@ bind dpl_fe dpl_fe_checker u_fe_checker (
     .dma_entry_free     (dma_entry_free),
     .space_ok           (space_ok),
     .seq_valid          (seq_valid),
+    .crop_in_valid      (aligned_valid),
     .crop_valid         (crop_valid),
-    .crop_tail_active   (u_crop.tail_reg),
     .crop_fill_active   (u_crop.fill_reg),
     .window_flush_active(u_window.flush_reg),
-    .crop_produce       (u_crop.produce),
     .line_pending_valid (u_window.pending_valid_reg),
     .line_pending_load  (u_window.v1_reg && u_window.odd1_reg && !u_window.flops1_reg),
     .line_write         (u_window.sram_write),
-    .frame_start        (frame_start),
     .act_dpc_static     (act_dpc_static),
     .act_dpc_dynamic    (act_dpc_dynamic),
-    .act_dpc_bank       (act_dpc_bank),
-    .act_dpc_count      (act_dpc_count),
     .dpc_wr_en          (dpc_wr_en),
     .dpc_wr_bank        (dpc_wr_bank),
+    .match_start        (u_match.frame_start),
+    .match_busy         (u_match.beat_valid_reg != '0 || u_match.compare_reg),
+    .match_bank         (u_match.bank_reg),
+    .match_entries      (u_match.entries),
+    .match_fetch_on     (u_match.fetch_on_reg),
     .match_fetch        (u_match.fetch),
     .match_landing      (u_match.landing_reg),
     .match_write_back   (u_match.write_back_reg),

@@ -35,7 +35,7 @@ module dpl_reg_checker (
     input logic [             3:0] irq_status,
     input logic [             3:0] irq_enable,
     input logic [           114:0] act_sample,
-    input logic                    act_dpc_bank,
+    input logic                    list_bank,
     input logic                    act_cal_bank,
     input logic                    act_map_tone_bank,
 
@@ -175,10 +175,10 @@ module dpl_reg_checker (
   assert property (irq == $past(|(irq_status & irq_enable)))
   else $error("%m: irq does not follow the enabled status");
 
-  // Table writes go to the bank not in use
+  // Table writes go to the bank not in use, the list's by the frame accepted last
   assert_dpc_bank :
-  assert property (dpc_wr_en |-> dpc_wr_bank != $past(act_dpc_bank))
-  else $error("%m: defect write to the active bank");
+  assert property (dpc_wr_en |-> dpc_wr_bank != $past(list_bank))
+  else $error("%m: defect write to the bank in use");
 
   assert_cal_bank :
   assert property (cal_wr_en |-> cal_wr_bank != $past(act_cal_bank))
@@ -249,7 +249,7 @@ bind dpl_reg dpl_reg_checker u_reg_checker (
       act_burst_age,
       act_pol_floor
     }),
-    .act_dpc_bank(act_dpc_bank),
+    .list_bank(list_bank),
     .act_cal_bank(act_cal_bank),
     .act_map_tone_bank(act_map_tone_bank),
     .dpc_wr_en(dpc_wr_en),
