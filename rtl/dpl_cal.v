@@ -46,8 +46,8 @@ module dpl_cal (
   localparam MATRIX_W = COEFS * `DPL_COEF_W;
   localparam PIXEL_W = 4 * INT_W;
 
-  // Input register, then four stages in the lanes
-  localparam DELAY = 5;
+  // Input register, the matrix step, then five stages in the lanes
+  localparam DELAY = 7;
   localparam FLAGS_W = 4 + 3 * LANES;
 
   // Segments in flight between the generator and the stepper
@@ -65,8 +65,11 @@ module dpl_cal (
   wire [  COEFS*STEP_W-1:0] segment_step;
   wire [LANES*MATRIX_W-1:0] matrix;
   reg  [ LANES*PIXEL_W-1:0] int_reg;
+  reg  [ LANES*PIXEL_W-1:0] int_step_reg;
   reg  [       FLAGS_W-1:0] flags_reg     [0:DELAY-1];
   wire [       FLAGS_W-1:0] flags_in;
+  wire                      step_valid;
+  wire                      step_eol;
 
   // Segments of the calibration grid along each line
   dpl_cal_segment #(
@@ -101,7 +104,11 @@ module dpl_cal (
       .segment_step   (segment_step)
   );
 
-  // Per-pixel matrix, aligned with the input register
+  // Per-pixel matrix, stepped from the registered beat so that the input
+  // valid does not fan out to every accumulator
+  assign step_valid = flags_reg[0][FLAGS_W-1];
+  assign step_eol   = flags_reg[0][FLAGS_W-3];
+
   dpl_cal_step #(
       .DEPTH (SEGMENTS),
       .COEFS (COEFS),
@@ -112,8 +119,8 @@ module dpl_cal (
       .aclk         (aclk),
       .aresetn      (aresetn),
       .frame_start  (frame_start),
-      .s_valid      (s_valid),
-      .s_eol        (s_eol),
+      .s_valid      (step_valid),
+      .s_eol        (step_eol),
       .segment_push (segment_push),
       .segment_first(segment_first),
       .segment_begin(segment_begin),
@@ -133,12 +140,13 @@ module dpl_cal (
       assign keep = s_mask[l] && !s_pad[l];
 
       always @(posedge aclk) begin
-        int_reg[l*PIXEL_W+:PIXEL_W] <= keep ? s_int[l*PIXEL_W+:PIXEL_W] : {PIXEL_W{1'b0}};
+        int_reg[l*PIXEL_W+:PIXEL_W]      <= keep ? s_int[l*PIXEL_W+:PIXEL_W] : {PIXEL_W{1'b0}};
+        int_step_reg[l*PIXEL_W+:PIXEL_W] <= int_reg[l*PIXEL_W+:PIXEL_W];
       end
 
       dpl_cal_lane u_lane (
           .aclk   (aclk),
-          .in_int (int_reg[l*PIXEL_W+:PIXEL_W]),
+          .in_int (int_step_reg[l*PIXEL_W+:PIXEL_W]),
           .in_coef(matrix[l*MATRIX_W+:MATRIX_W]),
           .out_s0 (m_s0[l*STK_W+:STK_W]),
           .out_s1 (m_s1[l*STK_W+:STK_W]),

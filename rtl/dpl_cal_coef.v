@@ -28,6 +28,10 @@ module dpl_cal_coef #(
 
   localparam COEF_W = `DPL_COEF_W;
   localparam DIFF_W = COEF_W + 1;
+  localparam FY_LOW_W = 8;
+  localparam FY_HIGH_W = FY_W - FY_LOW_W;
+  localparam PRODUCT_HIGH_W = DIFF_W + FY_HIGH_W + 1;
+  localparam PRODUCT_LOW_W = DIFF_W + FY_LOW_W + 1;
   localparam PRODUCT_W = DIFF_W + FY_W + 1;
   localparam BIAS_SHIFT = 15;
   localparam BIAS_W = COEF_W + BIAS_SHIFT;
@@ -55,7 +59,8 @@ module dpl_cal_coef #(
   reg signed  [          COEF_W-1:0] knot_bottom_reg;
   reg signed  [          DIFF_W-1:0] difference_reg;
   reg signed  [          BIAS_W-1:0] bias3_reg;
-  reg signed  [       PRODUCT_W-1:0] product_reg;
+  reg signed  [  PRODUCT_HIGH_W-1:0] product_high_reg;
+  reg signed  [   PRODUCT_LOW_W-1:0] product_low_reg;
   reg signed  [          BIAS_W-1:0] bias4_reg;
   reg signed  [        COLUMN_W-1:0] column_reg;
   reg signed  [        COLUMN_W-1:0] column_prev_reg;
@@ -114,15 +119,19 @@ module dpl_cal_coef #(
     bias3_reg      <= $signed({knot_top_reg, BIAS_LOW});
   end
 
-  // Scale the difference by the vertical fraction
+  // Scale the difference by each half of the vertical fraction
   always @(posedge aclk) begin
-    product_reg <= difference_reg * $signed({{(DIFF_W - FY_W) {1'b0}}, fy_reg});
-    bias4_reg   <= bias3_reg;
+    product_high_reg <= difference_reg * $signed({1'b0, fy_reg[FY_W-1:FY_LOW_W]});
+    product_low_reg  <= difference_reg * $signed({1'b0, fy_reg[FY_LOW_W-1:0]});
+    bias4_reg        <= bias3_reg;
   end
 
   // Interpolate the knot column
   assign column_sum = $signed(
-      {product_reg[PRODUCT_W-1], product_reg}
+      {{(COLUMN_SUM_W - PRODUCT_HIGH_W - FY_LOW_W) {product_high_reg[PRODUCT_HIGH_W-1]}},
+       product_high_reg, {FY_LOW_W{1'b0}}}
+  ) + $signed(
+      {{(COLUMN_SUM_W - PRODUCT_LOW_W) {product_low_reg[PRODUCT_LOW_W-1]}}, product_low_reg}
   ) + $signed(
       {{(COLUMN_SUM_W - BIAS_W) {bias4_reg[BIAS_W-1]}}, bias4_reg}
   );

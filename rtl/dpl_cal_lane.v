@@ -14,12 +14,16 @@ module dpl_cal_lane (
   localparam INT_W = `DPL_INT_W;
   localparam COEF_W = `DPL_COEF_W;
   localparam STK_W = `DPL_STK_W;
+  localparam HALF_W = INT_W / 2;
+  localparam PARTIAL_W = HALF_W + 1 + COEF_W;
   localparam PRODUCT_W = INT_W + 1 + COEF_W;
   localparam SUM_W = PRODUCT_W + 1;
   localparam ROUND_W = SUM_W + 1;
   localparam SHIFT = `DPL_COEF_FRAC + `DPL_INT_FRAC - `DPL_STK_FRAC;
   localparam [ROUND_W-1:0] HALF = {{(ROUND_W - SHIFT) {1'b0}}, 1'b1, {(SHIFT - 1) {1'b0}}};
 
+  reg signed [PARTIAL_W-1:0] high_reg   [0:11];
+  reg signed [PARTIAL_W-1:0] low_reg    [0:11];
   reg signed [PRODUCT_W-1:0] product_reg[0:11];
   reg signed [    SUM_W-1:0] pair_reg   [ 0:5];
   reg signed [    SUM_W-1:0] total_reg  [ 0:2];
@@ -28,16 +32,25 @@ module dpl_cal_lane (
   genvar c;
   genvar r;
   generate
-    // Multiply each coefficient by its intensity
     for (c = 0; c < 12; c = c + 1) begin : g_prod
-      wire signed [COEF_W-1:0] intensity;
+      wire signed [HALF_W:0] high_half;
+      wire signed [HALF_W:0] low_half;
       wire signed [COEF_W-1:0] coef;
 
-      assign intensity = $signed({{(COEF_W - INT_W) {1'b0}}, in_int[(c%4)*INT_W+:INT_W]});
+      assign high_half = $signed({1'b0, in_int[(c%4)*INT_W+HALF_W+:HALF_W]});
+      assign low_half  = $signed({1'b0, in_int[(c%4)*INT_W+:HALF_W]});
       assign coef      = $signed(in_coef[c*COEF_W+:COEF_W]);
 
+      // Multiply the coefficient by each half of the intensity
       always @(posedge aclk) begin
-        product_reg[c] <= intensity * coef;
+        high_reg[c] <= high_half * coef;
+        low_reg[c]  <= low_half * coef;
+      end
+
+      // Join the halves
+      always @(posedge aclk) begin
+        product_reg[c] <= $signed({high_reg[c], {HALF_W{1'b0}}})
+            + $signed({{HALF_W{low_reg[c][PARTIAL_W-1]}}, low_reg[c]});
       end
     end
 

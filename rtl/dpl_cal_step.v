@@ -173,7 +173,8 @@ module dpl_cal_step #(
       reg signed  [  ACC_W-1:0] start_seed_reg;
       reg signed  [ STEP_W-1:0] start_step_reg;
       reg signed  [STEP3_W-1:0] start_step3_reg;
-      reg signed  [  ACC_W-1:0] head_seed_reg;
+      reg         [ COEF_W-1:0] head_coef_reg   [0:LANES-1];
+      reg signed  [  ACC_W-1:0] head_next_reg;
       reg signed  [ STEP_W-1:0] head_step_reg;
       reg signed  [STEP3_W-1:0] head_step3_reg;
       reg signed  [  ACC_W-1:0] acc_reg;
@@ -182,8 +183,13 @@ module dpl_cal_step #(
       wire signed [  ACC_W-1:0] front_seed;
       wire signed [ STEP_W-1:0] front_step;
       wire signed [STEP3_W-1:0] front_step3;
-      wire signed [  ACC_W-1:0] base_next;
-      wire signed [ STEP_W-1:0] step_next;
+      wire signed [  ACC_W-1:0] front_next;
+      // Only the coefficient bits of the lane sums are kept
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [  ACC_W-1:0] front_lane1;
+      wire signed [  ACC_W-1:0] front_lane2;
+      wire signed [  ACC_W-1:0] front_lane3;
+      /* verilator lint_on UNUSEDSIGNAL */
 
       // Three steps ready for lane 3
       assign front_seed = $signed(front[COEFS*STEP_W+c*ACC_W+:ACC_W]);
@@ -194,6 +200,24 @@ module dpl_cal_step #(
           {{2{front_step[STEP_W-1]}}, front_step}
       );
 
+      // Every lane of the head segment, and its next beat, ready before it
+      // matches. The head can match in the cycle after it loads, so the
+      // sums are taken from the queue and not from the head registers.
+      assign front_lane1 = front_seed + $signed(
+          {{(ACC_W - STEP_W) {front_step[STEP_W-1]}}, front_step}
+      );
+      assign front_lane2 = front_seed + $signed(
+          {{(ACC_W - STEP_W - 1) {front_step[STEP_W-1]}}, front_step, 1'b0}
+      );
+      assign front_lane3 = front_seed + $signed(
+          {{(ACC_W - STEP_W - 1) {front_step[STEP_W-1]}}, front_step, 1'b0}
+      ) + $signed(
+          {{(ACC_W - STEP_W) {front_step[STEP_W-1]}}, front_step}
+      );
+      assign front_next = front_seed + $signed(
+          {{(ACC_W - STEP_W - 2) {front_step[STEP_W-1]}}, front_step, 2'b00}
+      );
+
       always @(posedge aclk) begin
         if (start_load && !start_due_reg) begin
           start_seed_reg  <= front_seed;
@@ -201,18 +225,19 @@ module dpl_cal_step #(
           start_step3_reg <= front_step3;
         end
         if (head_load) begin
-          head_seed_reg  <= front_seed;
-          head_step_reg  <= front_step;
-          head_step3_reg <= front_step3;
+          head_coef_reg[0] <= front_seed[ACC_SHIFT+:COEF_W];
+          head_coef_reg[1] <= front_lane1[ACC_SHIFT+:COEF_W];
+          head_coef_reg[2] <= front_lane2[ACC_SHIFT+:COEF_W];
+          head_coef_reg[3] <= front_lane3[ACC_SHIFT+:COEF_W];
+          head_next_reg    <= front_next;
+          head_step_reg    <= front_step;
+          head_step3_reg   <= front_step3;
         end
       end
 
       // Advance four lanes, or restart from the segment that begins here.
-      // The sums ignore s_valid, which only enables the registers, to keep
-      // the beat's valid off the adder paths.
-      assign base_next = head_match_reg ? head_seed_reg : acc_reg;
-      assign step_next = head_match_reg ? head_step_reg : step_reg;
-
+      // The sum ignores s_valid and the head, which only pick the result,
+      // to keep their fan-out off the adder paths.
       always @(posedge aclk) begin
         if (start_take) begin
           acc_reg   <= front_seed;
@@ -224,8 +249,8 @@ module dpl_cal_step #(
           step3_reg <= start_step3_reg;
         end else begin
           if (s_valid) begin
-            acc_reg <= base_next +
-                $signed({{(ACC_W - STEP_W - 2) {step_next[STEP_W-1]}}, step_next, 2'b00});
+            acc_reg <= head_match_reg ? head_next_reg : acc_reg +
+                $signed({{(ACC_W - STEP_W - 2) {step_reg[STEP_W-1]}}, step_reg, 2'b00});
           end
           if (crossing) begin
             step_reg  <= head_step_reg;
@@ -239,7 +264,6 @@ module dpl_cal_step #(
       for (l = 0; l < LANES; l = l + 1) begin : g_lane
         reg         [COEF_W-1:0] coef_reg;
         wire                     take_head;
-        wire signed [ ACC_W-1:0] lane_base;
         wire signed [ ACC_W-1:0] lane_offset;
         // Only the coefficient bits of the sum are kept
         /* verilator lint_off UNUSEDSIGNAL */
@@ -247,34 +271,21 @@ module dpl_cal_step #(
         /* verilator lint_on UNUSEDSIGNAL */
 
         assign take_head = head_match_reg && head_lanes_reg[l];
-        assign lane_base = take_head ? head_seed_reg : acc_reg;
 
         if (l == 0) begin : g_zero
           assign lane_offset = {ACC_W{1'b0}};
         end else if (l == 1) begin : g_one
-          assign lane_offset = $signed(
-              take_head
-              ? {{(ACC_W - STEP_W) {head_step_reg[STEP_W-1]}}, head_step_reg}
-              : {{(ACC_W - STEP_W) {step_reg[STEP_W-1]}}, step_reg}
-          );
+          assign lane_offset = $signed({{(ACC_W - STEP_W) {step_reg[STEP_W-1]}}, step_reg});
         end else if (l == 2) begin : g_two
-          assign lane_offset = $signed(
-              take_head
-              ? {{(ACC_W - STEP_W - 1) {head_step_reg[STEP_W-1]}}, head_step_reg, 1'b0}
-              : {{(ACC_W - STEP_W - 1) {step_reg[STEP_W-1]}}, step_reg, 1'b0}
-          );
+          assign lane_offset = $signed({{(ACC_W - STEP_W - 1) {step_reg[STEP_W-1]}}, step_reg, 1'b0});
         end else begin : g_three
-          assign lane_offset = $signed(
-              take_head
-              ? {{(ACC_W - STEP3_W) {head_step3_reg[STEP3_W-1]}}, head_step3_reg}
-              : {{(ACC_W - STEP3_W) {step3_reg[STEP3_W-1]}}, step3_reg}
-          );
+          assign lane_offset = $signed({{(ACC_W - STEP3_W) {step3_reg[STEP3_W-1]}}, step3_reg});
         end
 
-        assign lane_sum = lane_base + lane_offset;
+        assign lane_sum = acc_reg + lane_offset;
 
         always @(posedge aclk) begin
-          coef_reg <= lane_sum[ACC_SHIFT+:COEF_W];
+          coef_reg <= take_head ? head_coef_reg[l] : lane_sum[ACC_SHIFT+:COEF_W];
         end
 
         assign m_matrix[(l*COEFS+c)*COEF_W+:COEF_W] = coef_reg;

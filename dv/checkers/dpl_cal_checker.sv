@@ -25,6 +25,10 @@ module dpl_cal_checker #(
     input logic [`DPL_LANES*`DPL_STK_W-1:0] m_s2,
     input logic [           `DPL_LANES-1:0] m_sat,
     input logic [           `DPL_LANES-1:0] m_pad,
+    input logic                             step_valid,
+    input logic                             step_sof,
+    input logic                             step_eol,
+    input logic                             step_eof,
     input logic [                      2:0] segment_state,
     input logic [                      3:0] segment_credits,
     input logic                             segment_push,
@@ -102,16 +106,16 @@ module dpl_cal_checker #(
   a_queue_underflow :
   assert property (@(posedge aclk) disable iff (!aresetn) segment_pop |-> queue_count != '0);
 
-  // Segments are ready before the beats that need them
+  // Segments are ready before the beats that the stepper takes
   a_search_bound :
   assert property (@(posedge aclk) disable iff (!aresetn) search_cycles_reg <= SEARCH_LIMIT);
   a_input_in_frame :
   assert property (@(posedge aclk) disable iff (!aresetn) s_valid |-> segment_state != ST_IDLE);
   a_first_line_ready :
-  assert property (@(posedge aclk) disable iff (!aresetn) (s_valid && s_sof) |-> !start_due);
+  assert property (@(posedge aclk) disable iff (!aresetn) (step_valid && step_sof) |-> !start_due);
   a_next_line_ready :
   assert property (@(posedge aclk) disable iff (!aresetn)
-      (s_valid && s_eol && !s_eof) |-> start_valid);
+      (step_valid && step_eol && !step_eof) |-> start_valid);
   a_head_ahead :
   assert property (@(posedge aclk) disable iff (!aresetn) head_valid |-> head_begin >= beat);
   a_head_match :
@@ -148,6 +152,10 @@ bind dpl_cal dpl_cal_checker #(
     .m_s2           (m_s2),
     .m_sat          (m_sat),
     .m_pad          (m_pad),
+    .step_valid     (flags_reg[0][FLAGS_W-1]),
+    .step_sof       (flags_reg[0][FLAGS_W-2]),
+    .step_eol       (flags_reg[0][FLAGS_W-3]),
+    .step_eof       (flags_reg[0][FLAGS_W-4]),
     .segment_state  (u_segment.state_reg),
     .segment_credits(u_segment.credits_reg),
     .segment_push   (segment_push),
