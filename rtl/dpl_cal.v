@@ -54,6 +54,7 @@ module dpl_cal (
   localparam SEGMENTS = 6;
   localparam ACC_W = 28;
   localparam STEP_W = 23;
+  localparam STEP3_W = STEP_W + 2;
   localparam BEAT_W = 11;
 
   wire                      segment_push;
@@ -63,6 +64,7 @@ module dpl_cal (
   wire [         LANES-1:0] segment_lanes;
   wire [   COEFS*ACC_W-1:0] segment_seed;
   wire [  COEFS*STEP_W-1:0] segment_step;
+  wire [ COEFS*STEP3_W-1:0] segment_step3;
   wire [LANES*MATRIX_W-1:0] matrix;
   reg  [ LANES*PIXEL_W-1:0] int_reg;
   reg  [ LANES*PIXEL_W-1:0] int_step_reg;
@@ -101,7 +103,8 @@ module dpl_cal (
       .segment_begin  (segment_begin),
       .segment_lanes  (segment_lanes),
       .segment_seed   (segment_seed),
-      .segment_step   (segment_step)
+      .segment_step   (segment_step),
+      .segment_step3  (segment_step3)
   );
 
   // Per-pixel matrix, stepped from the registered beat so that the input
@@ -127,6 +130,7 @@ module dpl_cal (
       .segment_lanes(segment_lanes),
       .segment_seed (segment_seed),
       .segment_step (segment_step),
+      .segment_step3(segment_step3),
       .segment_pop  (segment_pop),
       .m_matrix     (matrix)
   );

@@ -23,7 +23,8 @@ module dpl_cal_coef #(
     input  wire [      OFF_W-1:0] offset,
     input  wire                   offset_negate,
     output wire [      ACC_W-1:0] seed,
-    output wire [     STEP_W-1:0] step
+    output wire [     STEP_W-1:0] step,
+    output wire [     STEP_W+1:0] step3
 );
 
   localparam COEF_W = `DPL_COEF_W;
@@ -82,6 +83,7 @@ module dpl_cal_coef #(
   reg signed  [        COLUMN_W-1:0] base9_reg;
   reg signed  [           ACC_W-1:0] seed_reg;
   reg signed  [          STEP_W-1:0] step10_reg;
+  reg signed  [          STEP_W+1:0] step3_reg;
 
   wire signed [          COEF_W-1:0] row_top;
   wire signed [          COEF_W-1:0] row_bottom;
@@ -185,11 +187,17 @@ module dpl_cal_coef #(
   );
 
   always @(posedge aclk) begin
-    seed_reg   <= negate9_reg ? base_acc - offset_acc : base_acc + offset_acc;
+    seed_reg <= negate9_reg ? base_acc - offset_acc : base_acc + offset_acc;
     step10_reg <= step9_reg;
+    step3_reg <= $signed(
+        {step9_reg[STEP_W-1], step9_reg, 1'b0}
+    ) + $signed(
+        {{2{step9_reg[STEP_W-1]}}, step9_reg}
+    );
   end
 
-  assign seed = $unsigned(seed_reg);
-  assign step = $unsigned(step10_reg);
+  assign seed  = $unsigned(seed_reg);
+  assign step  = $unsigned(step10_reg);
+  assign step3 = $unsigned(step3_reg);
 
 endmodule

@@ -33,8 +33,8 @@ module dpl_cal_lane (
   genvar r;
   generate
     for (c = 0; c < 12; c = c + 1) begin : g_prod
-      wire signed [HALF_W:0] high_half;
-      wire signed [HALF_W:0] low_half;
+      wire signed [  HALF_W:0] high_half;
+      wire signed [  HALF_W:0] low_half;
       wire signed [COEF_W-1:0] coef;
 
       assign high_half = $signed({1'b0, in_int[(c%4)*INT_W+HALF_W+:HALF_W]});
@@ -49,8 +49,8 @@ module dpl_cal_lane (
 
       // Join the halves
       always @(posedge aclk) begin
-        product_reg[c] <= $signed({high_reg[c], {HALF_W{1'b0}}})
-            + $signed({{HALF_W{low_reg[c][PARTIAL_W-1]}}, low_reg[c]});
+        product_reg[c] <= $signed({high_reg[c], {HALF_W{1'b0}}}) +
+            $signed({{HALF_W{low_reg[c][PARTIAL_W-1]}}, low_reg[c]});
       end
     end
 

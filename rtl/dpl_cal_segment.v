@@ -9,32 +9,33 @@ module dpl_cal_segment #(
     parameter STEP_W  = 23,
     parameter BEAT_W  = 11
 ) (
-    input  wire                       aclk,
-    input  wire                       aresetn,
+    input  wire                        aclk,
+    input  wire                        aresetn,
     // The width is a multiple of four
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [       `DPL_X_W-1:0] act_width,
+    input  wire [        `DPL_X_W-1:0] act_width,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [       `DPL_X_W-1:0] act_x0,
-    input  wire [       `DPL_Y_W-2:0] act_y0,
-    input  wire                       act_half,
-    input  wire [                5:0] act_cal_knots_x,
-    input  wire [                5:0] act_cal_knots_y,
-    input  wire [                8:0] act_cal_spacing,
-    input  wire                       act_cal_bank,
-    input  wire                       act_cal_bypass,
-    input  wire                       frame_start,
-    input  wire                       cal_wr_en,
-    input  wire                       cal_wr_bank,
-    input  wire [`DPL_KNOT_IDX_W-1:0] cal_wr_knot,
-    input  wire [    `DPL_KNOT_W-1:0] cal_wr_data,
-    input  wire                       segment_pop,
-    output wire                       segment_push,
-    output wire                       segment_first,
-    output wire [         BEAT_W-1:0] segment_begin,
-    output wire [     `DPL_LANES-1:0] segment_lanes,
-    output wire [    COEFS*ACC_W-1:0] segment_seed,
-    output wire [   COEFS*STEP_W-1:0] segment_step
+    input  wire [        `DPL_X_W-1:0] act_x0,
+    input  wire [        `DPL_Y_W-2:0] act_y0,
+    input  wire                        act_half,
+    input  wire [                 5:0] act_cal_knots_x,
+    input  wire [                 5:0] act_cal_knots_y,
+    input  wire [                 8:0] act_cal_spacing,
+    input  wire                        act_cal_bank,
+    input  wire                        act_cal_bypass,
+    input  wire                        frame_start,
+    input  wire                        cal_wr_en,
+    input  wire                        cal_wr_bank,
+    input  wire [ `DPL_KNOT_IDX_W-1:0] cal_wr_knot,
+    input  wire [     `DPL_KNOT_W-1:0] cal_wr_data,
+    input  wire                        segment_pop,
+    output wire                        segment_push,
+    output wire                        segment_first,
+    output wire [          BEAT_W-1:0] segment_begin,
+    output wire [      `DPL_LANES-1:0] segment_lanes,
+    output wire [     COEFS*ACC_W-1:0] segment_seed,
+    output wire [    COEFS*STEP_W-1:0] segment_step,
+    output wire [COEFS*(STEP_W+2)-1:0] segment_step3
 );
 
   localparam LANES = `DPL_LANES;
@@ -526,7 +527,8 @@ module dpl_cal_segment #(
           .offset       (tag7_offset),
           .offset_negate(tag7_negate),
           .seed         (segment_seed[c*ACC_W+:ACC_W]),
-          .step         (segment_step[c*STEP_W+:STEP_W])
+          .step         (segment_step[c*STEP_W+:STEP_W]),
+          .step3        (segment_step3[c*(STEP_W+2)+:STEP_W+2])
       );
     end
   endgenerate

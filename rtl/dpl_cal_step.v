@@ -20,6 +20,7 @@ module dpl_cal_step #(
     input  wire [                  `DPL_LANES-1:0] segment_lanes,
     input  wire [                 COEFS*ACC_W-1:0] segment_seed,
     input  wire [                COEFS*STEP_W-1:0] segment_step,
+    input  wire [            COEFS*(STEP_W+2)-1:0] segment_step3,
     output wire                                    segment_pop,
     output wire [`DPL_LANES*COEFS*`DPL_COEF_W-1:0] m_matrix
 );
@@ -28,38 +29,43 @@ module dpl_cal_step #(
   localparam COEF_W = `DPL_COEF_W;
   localparam STEP3_W = STEP_W + 2;
   localparam ENTRY_W = 1 + BEAT_W + LANES + COEFS * (ACC_W + STEP_W);
+  localparam TRIPLE_W = COEFS * STEP3_W;
   localparam PTR_W = $clog2(DEPTH);
   localparam COUNT_W = $clog2(DEPTH + 1);
   localparam ACC_SHIFT = 10;
   localparam [PTR_W-1:0] LAST_PTR = DEPTH - 1;
 
-  // Segment queue
-  reg  [ENTRY_W-1:0] entry_reg       [0:DEPTH-1];
-  reg  [  PTR_W-1:0] wr_ptr_reg;
-  reg  [  PTR_W-1:0] rd_ptr_reg;
-  reg  [COUNT_W-1:0] count_reg;
-  reg  [ENTRY_W-1:0] front;
-  wire               front_valid;
-  wire               front_first;
+  // Segment queue. The triple steps sit in an array of their own, so that
+  // neither array of flops passes the 4,096 bits above which synthesis
+  // wants a memory macro.
+  reg  [ ENTRY_W-1:0] entry_reg       [0:DEPTH-1];
+  reg  [TRIPLE_W-1:0] triple_reg      [0:DEPTH-1];
+  reg  [   PTR_W-1:0] wr_ptr_reg;
+  reg  [   PTR_W-1:0] rd_ptr_reg;
+  reg  [ COUNT_W-1:0] count_reg;
+  reg  [ ENTRY_W-1:0] front;
+  reg  [TRIPLE_W-1:0] front_triple;
+  wire                front_valid;
+  wire                front_first;
 
   // First segment of the next line, and the next segment within the line
-  reg                start_due_reg;
-  reg                start_valid_reg;
-  reg                head_valid_reg;
-  reg  [ BEAT_W-1:0] head_begin_reg;
-  reg  [  LANES-1:0] head_lanes_reg;
-  reg                head_match_reg;
-  wire               start_load;
-  wire               start_take;
-  wire               head_load;
-  wire               head_valid_next;
-  wire [ BEAT_W-1:0] head_begin_next;
+  reg                 start_due_reg;
+  reg                 start_valid_reg;
+  reg                 head_valid_reg;
+  reg  [  BEAT_W-1:0] head_begin_reg;
+  reg  [   LANES-1:0] head_lanes_reg;
+  reg                 head_match_reg;
+  wire                start_load;
+  wire                start_take;
+  wire                head_load;
+  wire                head_valid_next;
+  wire [  BEAT_W-1:0] head_begin_next;
 
   // Line position
-  reg  [ BEAT_W-1:0] beat_reg;
-  wire [ BEAT_W-1:0] beat_next;
-  wire               line_end;
-  wire               crossing;
+  reg  [  BEAT_W-1:0] beat_reg;
+  wire [  BEAT_W-1:0] beat_next;
+  wire                line_end;
+  wire                crossing;
 
   // Queue the segments
   always @(posedge aclk) begin
@@ -67,6 +73,7 @@ module dpl_cal_step #(
       entry_reg[wr_ptr_reg] <= {
         segment_first, segment_begin, segment_lanes, segment_seed, segment_step
       };
+      triple_reg[wr_ptr_reg] <= segment_step3;
     end
   end
 
@@ -74,9 +81,11 @@ module dpl_cal_step #(
   integer index;
   always @(*) begin
     front = {ENTRY_W{1'b0}};
+    front_triple = {TRIPLE_W{1'b0}};
     for (index = 0; index < DEPTH; index = index + 1) begin
       if (rd_ptr_reg == index[PTR_W-1:0]) begin
         front = entry_reg[index];
+        front_triple = triple_reg[index];
       end
     end
   end
@@ -191,14 +200,9 @@ module dpl_cal_step #(
       wire signed [  ACC_W-1:0] front_lane3;
       /* verilator lint_on UNUSEDSIGNAL */
 
-      // Three steps ready for lane 3
       assign front_seed = $signed(front[COEFS*STEP_W+c*ACC_W+:ACC_W]);
       assign front_step = $signed(front[c*STEP_W+:STEP_W]);
-      assign front_step3 = $signed(
-          {front_step[STEP_W-1], front_step, 1'b0}
-      ) + $signed(
-          {{2{front_step[STEP_W-1]}}, front_step}
-      );
+      assign front_step3 = $signed(front_triple[c*STEP3_W+:STEP3_W]);
 
       // Every lane of the head segment, and its next beat, ready before it
       // matches. The head can match in the cycle after it loads, so the
@@ -210,9 +214,7 @@ module dpl_cal_step #(
           {{(ACC_W - STEP_W - 1) {front_step[STEP_W-1]}}, front_step, 1'b0}
       );
       assign front_lane3 = front_seed + $signed(
-          {{(ACC_W - STEP_W - 1) {front_step[STEP_W-1]}}, front_step, 1'b0}
-      ) + $signed(
-          {{(ACC_W - STEP_W) {front_step[STEP_W-1]}}, front_step}
+          {{(ACC_W - STEP3_W) {front_step3[STEP3_W-1]}}, front_step3}
       );
       assign front_next = front_seed + $signed(
           {{(ACC_W - STEP_W - 2) {front_step[STEP_W-1]}}, front_step, 2'b00}
@@ -249,8 +251,8 @@ module dpl_cal_step #(
           step3_reg <= start_step3_reg;
         end else begin
           if (s_valid) begin
-            acc_reg <= head_match_reg ? head_next_reg : acc_reg +
-                $signed({{(ACC_W - STEP_W - 2) {step_reg[STEP_W-1]}}, step_reg, 2'b00});
+            acc_reg <= head_match_reg ? head_next_reg :
+                acc_reg + $signed({{(ACC_W - STEP_W - 2) {step_reg[STEP_W-1]}}, step_reg, 2'b00});
           end
           if (crossing) begin
             step_reg  <= head_step_reg;
@@ -277,7 +279,9 @@ module dpl_cal_step #(
         end else if (l == 1) begin : g_one
           assign lane_offset = $signed({{(ACC_W - STEP_W) {step_reg[STEP_W-1]}}, step_reg});
         end else if (l == 2) begin : g_two
-          assign lane_offset = $signed({{(ACC_W - STEP_W - 1) {step_reg[STEP_W-1]}}, step_reg, 1'b0});
+          assign lane_offset = $signed(
+              {{(ACC_W - STEP_W - 1) {step_reg[STEP_W-1]}}, step_reg, 1'b0}
+          );
         end else begin : g_three
           assign lane_offset = $signed({{(ACC_W - STEP3_W) {step3_reg[STEP3_W-1]}}, step3_reg});
         end
