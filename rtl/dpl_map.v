@@ -102,6 +102,11 @@ module dpl_map (
   reg     [        31:0] sat_total_reg;
   reg     [        31:0] clamp_total_reg;
 
+  // Color settings
+  reg     [         7:0] gain_reg;
+  reg     [         3:0] shift_reg;
+  reg                    tone_bank_reg;
+
   integer                stage;
 
   // Count the pixels of a beat
@@ -118,6 +123,21 @@ module dpl_map (
 
   wire [LANES-1:0] real_lanes = s_mask & ~s_pad;
 
+  // Copy the color settings next to the lanes. They hold for the whole
+  // frame, and the flop ends the wire from the register block before the
+  // tone index and gain logic.
+  always @(posedge aclk) begin
+    if (!aresetn) begin
+      gain_reg      <= 8'd0;
+      shift_reg     <= 4'd0;
+      tone_bank_reg <= 1'b0;
+    end else begin
+      gain_reg      <= act_map_gain;
+      shift_reg     <= act_map_shift;
+      tone_bank_reg <= act_map_tone_bank;
+    end
+  end
+
   // Encode the lanes and map their colors
   genvar lane;
   generate
@@ -131,7 +151,7 @@ module dpl_map (
           .s2         (s_s2[STK_W*lane+:STK_W]),
           .dolp       (s_dolp[DOLP_W*lane+:DOLP_W]),
           .aolp       (s_aolp[AOLP_W*lane+:AOLP_W]),
-          .tone_shift (act_map_shift),
+          .tone_shift (shift_reg),
           .s0_code    (s0_codes[16*lane+:16]),
           .s1_code    (s1_codes[16*lane+:16]),
           .s2_code    (s2_codes[16*lane+:16]),
@@ -151,7 +171,7 @@ module dpl_map (
           .floor   (s_floor[lane]),
           .dolp    (s_dolp[DOLP_W*lane+:DOLP_W]),
           .aolp    (s_aolp[AOLP_W*lane+:AOLP_W]),
-          .gain    (act_map_gain),
+          .gain    (gain_reg),
           .tone    (tone_value[8*lane+:8]),
           .rgb_code(rgb_codes[32*lane+:32])
       );
@@ -164,7 +184,7 @@ module dpl_map (
       .wr_bank (tone_wr_bank),
       .wr_addr (tone_wr_addr),
       .wr_data (tone_wr_data),
-      .rd_bank (act_map_tone_bank),
+      .rd_bank (tone_bank_reg),
       .rd_index(tone_index),
       .rd_value(tone_value)
   );
