@@ -35,13 +35,13 @@ int32_t median(std::array<int32_t, 8> values) {
 }
 
 std::vector<uint8_t> walk(const std::vector<uint32_t>& list, uint32_t count, uint32_t width,
-                          uint32_t height, uint32_t y0) {
+                          uint32_t height) {
   std::vector<uint8_t> marked(static_cast<size_t>(width) * height, 0);
   const uint32_t entries = std::min<uint32_t>(count, static_cast<uint32_t>(list.size()));
   uint32_t next = 0;
 
-  // Walk the kept rows beat by beat, taking at most four entries a beat
-  for (uint32_t y = y0; y < height; y++) {
+  // Walk every sensor row beat by beat, the rows that the crop drops included
+  for (uint32_t y = 0; y < height; y++) {
     for (uint32_t beat = 0; beat < width / 4; beat++) {
       const uint32_t key = kRowKey * y + 4 * beat;
       for (uint32_t taken = 0; taken < 4 && next < entries; taken++) {
@@ -61,7 +61,7 @@ uint32_t correct(const DplDpcSetup& setup, const DplTables& tables, uint32_t wid
                  uint32_t x0, uint32_t y0, const DplDpcArea& area) {
   if (!setup.static_enable && !setup.dynamic_enable) return 0;
   const std::vector<uint8_t> marked =
-      walk(tables.defect[setup.bank], setup.static_enable ? setup.count : 0, width, height, y0);
+      walk(tables.defect[setup.bank], setup.static_enable ? setup.count : 0, width, height);
 
   // Neighbors use the values before correction
   const size_t pixels = static_cast<size_t>(area.real_width) * area.real_height;

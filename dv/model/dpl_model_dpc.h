@@ -37,9 +37,9 @@ namespace DplDpc {
 // Median of eight values: the mean of the fourth and fifth, rounded down
 int32_t median(std::array<int32_t, 8> values);
 
-// Sensor pixels that the list walk marks, W x H in raster order
+// Sensor pixels that the list walk marks, W x H in raster order; marks outside the ROI have no effect
 std::vector<uint8_t> walk(const std::vector<uint32_t>& list, uint32_t count, uint32_t width,
-                          uint32_t height, uint32_t y0);
+                          uint32_t height);
 
 // Correct the conditioned real area in place; returns the number of corrected pixels
 uint32_t correct(const DplDpcSetup& setup, const DplTables& tables, uint32_t width, uint32_t height,

@@ -1699,9 +1699,9 @@ void test_defects() {
 
     std::vector<uint32_t> list(4096);
     for (uint32_t k = 0; k < 4096; k++) list[k] = defect_entry(k % 64, k / 64);
-    const std::vector<uint8_t> full = DplDpc::walk(list, 4096, 64, 80, 0);
-    const std::vector<uint8_t> beyond = DplDpc::walk(list, 5000, 64, 80, 0);
-    const std::vector<uint8_t> short_list = DplDpc::walk(list, 4095, 64, 80, 0);
+    const std::vector<uint8_t> full = DplDpc::walk(list, 4096, 64, 80);
+    const std::vector<uint8_t> beyond = DplDpc::walk(list, 5000, 64, 80);
+    const std::vector<uint8_t> short_list = DplDpc::walk(list, 4095, 64, 80);
     expect(full[63 * 64 + 63] == 1 && full[64 * 64] == 0, "4,096 sorted entries all marked");
     expect(full == beyond, "COUNT above 4,096 acts as 4,096");
     expect(short_list[63 * 64 + 63] == 0 && short_list[63 * 64 + 62] == 1, "COUNT 4,095 leaves the last entry");
@@ -1713,9 +1713,44 @@ void test_defects() {
 
     std::vector<uint32_t> ahead = {defect_entry(5, 0), defect_entry(6, 0), defect_entry(7, 0), defect_entry(8, 0),
                                    defect_entry(1, 1), defect_entry(70, 1), defect_entry(2, 2)};
-    const std::vector<uint8_t> roi = DplDpc::walk(ahead, 7, 64, 8, 1);
-    expect(roi[1 * 64 + 1] == 0, "entries above y0 take the first beat of row y0");
-    expect(roi[2 * 64 + 2] == 1, "an entry past the width is taken behind the walk at the next row");
+    const std::vector<uint8_t> walked = DplDpc::walk(ahead, 7, 64, 8);
+    expect(walked[5] == 1 && walked[8] == 1 && walked[1 * 64 + 1] == 1, "rows from 0 are walked at their own beats");
+    expect(walked[2 * 64 + 2] == 1, "an entry past the width is taken behind the walk at the next row");
+  }
+
+  std::printf("  list under an ROI\n");
+  {
+    // Fill the dropped rows with entries, then defects in the first beats of row y0
+    DefectCase c;
+    c.setup.x0 = 1;
+    c.setup.y0 = 2;
+    std::vector<uint32_t> entries;
+    for (uint32_t x = 0; x < 64; x += 2) entries.push_back(defect_entry(x, 1));
+    for (uint32_t x = 0; x < 6; x++) {
+      entries.push_back(defect_entry(x, 2));
+      c.set(x, 2, 3000);
+    }
+    entries.push_back(defect_entry(9, 6));
+    c.set(9, 6, 3000);
+    c.list(entries);
+    frame = c.run(static_cast<uint32_t>(entries.size()), true, false);
+    bool all = true;
+    for (uint32_t x = 0; x < 5; x++) all = all && c.value(frame, x, 0) == 1000;
+    expect(all, "defects in the first beats of row y0 marked after a full dropped row");
+    expect_equal(c.value(frame, 8, 4), 1000, "later entries keep their beat");
+
+    // Sixteen equal entries on the last beat of dropped row 0 hold the walk back into row y0
+    DefectCase d;
+    d.setup.y0 = 1;
+    std::vector<uint32_t> crowded(16, defect_entry(60, 0));
+    crowded.push_back(defect_entry(1, 1));
+    crowded.push_back(defect_entry(20, 1));
+    d.set(1, 1, 3000);
+    d.set(20, 1, 3000);
+    d.list(crowded);
+    frame = d.run(static_cast<uint32_t>(crowded.size()), true, false);
+    expect_equal(d.value(frame, 1, 0), 3000, "an entry held back past its beat is taken behind the walk");
+    expect_equal(d.value(frame, 20, 0), 1000, "the walk catches up at a later beat");
   }
 
   std::printf("  padded pixels\n");

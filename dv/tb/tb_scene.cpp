@@ -191,7 +191,7 @@ Scene::Scene(const Options& options)
   effective.resize(std::max(effective.size(), defect_entries_.size()));
   std::copy(defect_entries_.begin(), defect_entries_.end(), effective.begin());
   const std::vector<uint8_t> marked =
-      DplDpc::walk(effective, options.dpc_static ? count : 0, width_, height_, options.roi_y);
+      DplDpc::walk(effective, options.dpc_static ? count : 0, width_, height_);
   if (!patch_map_.empty())
     for (uint32_t position : defect_list_) {
       int x = static_cast<int>(position % width_);
