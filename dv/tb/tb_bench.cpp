@@ -87,6 +87,29 @@ void Bench::note(const char* format, ...) {
   std::fflush(stdout);
 }
 
+void Bench::report_scope() {
+  for (const std::string& text : options_.notes) std::printf("dpl_tb: note: %s\n", text.c_str());
+  auto skip = [](const char* check, const char* reason) { std::printf("dpl_tb: not checked: %s, %s\n", check, reason); };
+
+  bool stokes_plane = false;
+  for (uint32_t format : options_.planes) stokes_plane = stokes_plane || format != DPL_FMT_RGB;
+  const bool tiny = options_.width - options_.roi_x <= 1 || options_.height - options_.roi_y <= 1;
+  if (!scene_.has_patches()) skip("true Stokes values", "the scene has no uniform regions");
+  else if (options_.cal_knots_x > 0) skip("true Stokes values", "a calibration grid moves them (exact codes are checked)");
+  else if (!stokes_plane) skip("true Stokes values", "no Stokes, DoLP or AoLP plane is enabled");
+  else if (tiny) skip("true Stokes values", "the real area is one pixel wide or high");
+  else if (!scene_.any_checkable()) skip("true Stokes values", "every region is within the noise of zero or full scale");
+  else truth_applies_ = true;
+  if (options_.noise > 0.0 && scene_.has_patches()) skip("exact Stokes codes", "noise is added");
+  if (!measure_latency_) skip("latency", "it needs --mem-accept 1 and no fault, reset, disable or error response");
+  if (options_.expect_accept < 0.0) skip("input acceptance target", "no --expect-accept was given");
+  if (!options_.stats) skip("tile statistics", "no --stats was given");
+  if (options_.reset_mid) skip("SAT_COUNT and CLAMP_COUNT", "the counters restart at the reset");
+  if (options_.planes.empty()) skip("plane contents", "no plane is enabled");
+  if (options_.err_resp) std::printf("dpl_tb: note: frame %u is aborted, so its planes are checked for single writes only\n",
+                                     options_.err_frame);
+}
+
 // Clock
 
 void Bench::tick() {
@@ -635,10 +658,15 @@ void Bench::check_frame(const DplFrameOut& frame) {
 
   const bool truth_valid = options_.width - x0 > 1 && options_.height - y0 > 1 && options_.cal_knots_x == 0;
 
-  // Skip the truth in the first frame of a padding fault, because its zero pad pixels inside the real area
-  // feed their neighbors' windows
-  const bool checker_padded =
-      (options_.fault == Fault::short_line || options_.fault == Fault::early_sof) && frame.number == 1;
+  // Skip the truth in a frame that the geometry checker or a disable padded, because its zero pad pixels
+  // inside the real area feed their neighbors' windows
+  bool checker_padded = false;
+  for (uint32_t y = 0; y < frame.hout && !checker_padded; ++y)
+    for (uint32_t x = 0; x < frame.wout && !checker_padded; ++x)
+      checker_padded = frame.pixels[static_cast<size_t>(y) * frame.wout + x].pad && step * x + x0 < options_.width &&
+                       step * y + y0 < options_.height;
+  if (checker_padded) note("frame %u has pad pixels inside the real area, so its truth check is skipped", frame.number);
+  if (!checker_padded && !aborted) ++truth_frames_;
   auto accepts = accept_cycles_.find(frame.number & 0xFFFF);
   bool timing = measure_latency_ && accepts != accept_cycles_.end();
   const uint32_t beats = options_.width / 4;
@@ -757,7 +785,8 @@ void Bench::check_frame(const DplFrameOut& frame) {
   }
   if (accepts != accept_cycles_.end()) accept_cycles_.erase(accepts);
 
-  if (options_.stats && !aborted) reference_stats(frame);
+  // Statistics don't depend on the writes, so an aborted frame publishes them too
+  if (options_.stats) reference_stats(frame);
   memory_.slot_finished(static_cast<int>(ring));
   mismatches_ += frame_mismatches;
   ++frames_checked_;
@@ -1099,10 +1128,10 @@ void Bench::read_stats() {
     }
   }
 
-  // A skipped frame must have raised the overrun
+  // A skipped frame must have raised the overrun, now or while the previous bank was read
   uint32_t status = read(DPL_STATUS);
   bool skipped = last_published_ != 0 && number != ((last_published_ + 1) & 0xFFFF);
-  if (skipped && !(status & DPL_STATUS_STS_OVERRUN))
+  if (skipped && !(status & DPL_STATUS_STS_OVERRUN) && !overrun_after_read_)
     fail("statistics went from frame %u to %u without STATUS.STS_OVERRUN", last_published_, number);
   // An overrun seen here discarded frames after this one, while this bank was held
   overrun_after_read_ = (status & DPL_STATUS_STS_OVERRUN) != 0;
@@ -1188,6 +1217,7 @@ int Bench::run() {
               options_.scene.c_str(), options_.width, options_.height, options_.bits, options_.dms,
               options_.half ? " half" : "", planes.empty() ? "none" : planes.c_str(), options_.roi_x, options_.roi_y,
               options_.frames, static_cast<unsigned long long>(options_.seed));
+  report_scope();
 
   std::string abort_reason;
   try {
@@ -1234,6 +1264,12 @@ int Bench::run() {
         program();
         commit();
         set_enable(true);
+
+        // Frames sent while the tables reloaded were dropped by the disabled block, so send one more
+        if (video_.frames_unstarted() == 0) {
+          video_.add_frames(1);
+          note("one frame added, because every frame after the reset passed while the block was disabled");
+        }
       }
       if (options_.write_no_commit && busy && frame == 0 && line == options_.height / 2 && !shadow_written) {
         // Change the shadow set without a commit; later frames must not take it
@@ -1285,7 +1321,7 @@ int Bench::run() {
     ++failures_;
     std::printf("ERROR acceptance %.4f below the target %.4f\n", acceptance, options_.expect_accept);
   }
-  if (options_.scene == "uniform" && options_.planes.size() > 0 && truth_checked_ == 0) {
+  if (options_.scene == "uniform" && truth_applies_ && truth_frames_ > 0 && truth_checked_ == 0) {
     ++failures_;
     std::printf("ERROR no pixel was checked against the true Stokes values\n");
   }

@@ -113,6 +113,9 @@ class Bench {
   void read_stats();
   int64_t count_saturated(const DplFrameOut& frame) const;
 
+  // Print which checks the options leave out, and decide whether the truth must be reached
+  void report_scope();
+
   void fail(const char* format, ...);
   void note(const char* format, ...);
   PlaneBuffer plane_of(const DplRegs& regs, uint32_t slot) const;
@@ -172,6 +175,8 @@ class Bench {
   double line_period_ = 0.0;
   uint32_t latency_frames_ = 0;
   uint64_t truth_checked_ = 0;
+  bool truth_applies_ = false;
+  uint32_t truth_frames_ = 0;
   uint64_t exact_checked_ = 0;
 
   // Results

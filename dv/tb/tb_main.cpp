@@ -17,10 +17,10 @@ int main(int argc, char** argv) {
     return 2;
   }
 
-  // Mid-run events need a frame after them
-  if ((options.reset_mid || options.disable_mid) && options.frames < 2) options.frames = 2;
-  if (options.fault == Fault::no_sof && options.frames < 3) options.frames = 3;
-  if (options.fault != Fault::none && options.frames < 2) options.frames = 2;
+  if (!options.refusal.empty()) {
+    std::printf("dpl_tb: REFUSED (%s)\n", options.refusal.c_str());
+    return 3;
+  }
 
   std::unique_ptr<VerilatedContext> context(new VerilatedContext);
   context->fatalOnError(false);

@@ -41,6 +41,47 @@ bool parse_pair(const std::string& text, uint32_t& first, uint32_t& second) {
   return parts.size() == 2 && to_uint(parts[0], first) && to_uint(parts[1], second);
 }
 
+uint32_t plane_bytes(uint32_t format) {
+  if (format == DPL_FMT_DOLP8 || format == DPL_FMT_AOLP8) return 1;
+  return format == DPL_FMT_RGB ? 4 : 2;
+}
+
+// Name the first contradiction of the command line, or return an empty string
+std::string contradiction(const Options& options, const std::vector<std::string>& given) {
+  auto has = [&](const char* name) { return std::find(given.begin(), given.end(), name) != given.end(); };
+  const int events = (options.fault != Fault::none) + options.reset_mid + options.disable_mid +
+                     options.commit_last_line + options.write_no_commit;
+  if (options.reset_mid && events > 1)
+    return "--reset-mid discards the bookkeeping of the other mid-run event; give it alone";
+  if (options.err_resp && options.reset_mid) return "--err-resp is forgotten by the memory model at --reset-mid";
+  if (options.err_resp && options.planes.empty()) return "--err-resp needs a plane to answer";
+  if (options.err_resp && options.err_frame > options.frames)
+    return "--err-resp aims at frame " + std::to_string(options.err_frame) + " of " +
+           std::to_string(options.frames) + "; raise --frames";
+  if (options.err_resp && options.err_burst >= min_bursts(options))
+    return "--err-resp burst " + std::to_string(options.err_burst) + " may not exist in a frame of at least " +
+           std::to_string(min_bursts(options)) + " bursts";
+  if (options.roi_change && !options.commit_last_line) return "--roi-change takes effect only with --commit-last-line";
+  if (options.commit_last_line && options.frames < 2) return "--commit-last-line needs --frames 2 or more";
+  if ((has("--fault-line") || has("--fault-beats")) && options.fault == Fault::none)
+    return "--fault-line and --fault-beats need --fault";
+  if (options.fault_beats > 0 && (options.fault == Fault::extra_lines || options.fault == Fault::no_sof))
+    return "--fault-beats does not apply to --fault extra or nosof";
+  if (options.fault_beats > 0 && options.fault == Fault::short_line && options.fault_beats >= options.width / 4)
+    return "--fault short needs --fault-beats below W/4";
+  if (options.fault_beats > 0 && (options.fault == Fault::long_line || options.fault == Fault::no_eol) &&
+      options.fault_beats <= options.width / 4)
+    return "--fault long or noeol needs --fault-beats above W/4";
+  if (options.defects == 0 && (has("--defect-list") || has("--defect-count") || has("--dpc") || has("--dpc-thresh")))
+    return "--defect-list, --defect-count, --dpc and --dpc-thresh are programmed only with --defects";
+  if (options.expect_latency_lines >= 0.0 &&
+      (options.mem_accept < 1.0 || options.fault != Fault::none || options.reset_mid || options.disable_mid ||
+       options.err_resp || options.planes.empty()))
+    return "--expect-latency-lines needs --mem-accept 1, a plane and no fault, reset, disable or error response";
+  if (options.expect_accept >= 0.0 && options.reset_mid) return "--expect-accept can't hold across --reset-mid";
+  return "";
+}
+
 }  // namespace
 
 const char* format_name(uint32_t format) { return format <= 8 ? kFormatNames[format] : "reserved"; }
@@ -57,12 +98,24 @@ const char* fault_name(Fault fault) {
   }
 }
 
+uint32_t min_bursts(const Options& options) {
+  // A burst holds at most 512 bytes of one line
+  const bool half = options.half && options.dms == DPL_FORMAT_DMS_SUPER;
+  const uint32_t wout = half ? options.width / 2 : options.width;
+  const uint32_t hout = half ? options.height / 2 : options.height;
+  uint32_t per_line = 0;
+  for (uint32_t format : options.planes) per_line += (wout * plane_bytes(format) + 511) / 512;
+  return per_line * hout;
+}
+
 bool parse_options(int argc, char** argv, Options& options) {
+  std::vector<std::string> given;
   for (int i = 1; i < argc; ++i) {
     std::string name = argv[i];
 
     // Pass simulator plusargs through
     if (!name.empty() && name[0] == '+') continue;
+    given.push_back(name);
 
     // Flags without a value
     if (name == "--half") { options.half = true; continue; }
@@ -136,7 +189,8 @@ bool parse_options(int argc, char** argv, Options& options) {
       ok = to_uint(value, options.defects) && options.defects <= 4096;
     } else if (name == "--defect-list") {
       options.defect_list = value;
-      ok = value == "random" || value == "unsorted" || value == "cluster" || value == "beat" || value == "edges";
+      ok = value == "random" || value == "unsorted" || value == "cluster" || value == "beat" || value == "edges" ||
+           value == "rowstart";
     } else if (name == "--defect-count") {
       ok = to_uint(value, options.defect_count) && options.defect_count <= 8191;
     } else if (name == "--dpc") {
@@ -248,5 +302,14 @@ bool parse_options(int argc, char** argv, Options& options) {
     return false;
   }
   if (options.no_planes) options.planes.clear();
+
+  // Mid-run events need a frame after them
+  const uint32_t asked = options.frames;
+  if ((options.reset_mid || options.disable_mid || options.write_no_commit) && options.frames < 2) options.frames = 2;
+  if (options.fault == Fault::no_sof && options.frames < 3) options.frames = 3;
+  if (options.fault != Fault::none && options.frames < 2) options.frames = 2;
+  if (options.frames != asked)
+    options.notes.push_back("runs " + std::to_string(options.frames) + " frames, because the event needs a frame after it");
+  options.refusal = contradiction(options, given);
   return true;
 }

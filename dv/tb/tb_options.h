@@ -68,10 +68,18 @@ struct Options {
   int dms_ratio = -1;
   int fault_line = -1;
   uint32_t fault_beats = 0;
+
+  // Set when the command line asks for something the harness can't check
+  std::string refusal;
+  std::vector<std::string> notes;
 };
 
-// Parse the command line; returns false and prints the reason on a bad option
+// Parse the command line; returns false and prints the reason on a bad option.
+// A valid but contradictory combination returns true with options.refusal set.
 bool parse_options(int argc, char** argv, Options& options);
+
+// Lowest number of bursts that one frame issues, over every enabled plane
+uint32_t min_bursts(const Options& options);
 
 const char* fault_name(Fault fault);
 const char* format_name(uint32_t format);

@@ -52,7 +52,18 @@ Scene::Scene(const Options& options)
   patch_map_.assign(width_ * height_, -1);
   if (options.scene == "uniform") {
     patches_.push_back(draw_patch(0));
-    patches_[0].s0 = std::min(patches_[0].s0, 0.9 * (full - 64.0) * 2.0 / (1.0 + patches_[0].dolp));
+    Patch& patch = patches_[0];
+    patch.s0 = std::min(patch.s0, 0.9 * (full - 64.0) * 2.0 / (1.0 + patch.dolp));
+
+    // Lift the region clear of zero and full scale by the noise margin, so its truth can be checked
+    const double black_max = *std::max_element(options.black, options.black + 4);
+    const double margin = pixel_error_ + 1.5;
+    const double low = 0.5 * patch.s0 * (1.0 - patch.dolp);
+    const double high = black_max + 0.5 * patch.s0 * (1.0 + patch.dolp);
+    if (options.noise > 0.0 && (low < margin || high > full - margin) && full - black_max > 2.0 * margin) {
+      patch.s0 = full - black_max;
+      patch.dolp = std::min(patch.dolp, 1.0 - 2.0 * margin / patch.s0);
+    }
     std::fill(patch_map_.begin(), patch_map_.end(), 0);
   } else if (options.scene == "malus") {
     uint32_t patch_w = std::max<uint32_t>(12, width_ / 16);
@@ -129,6 +140,8 @@ Scene::Scene(const Options& options)
     base_[y * width_ + x] = (k % 2) ? 0 : static_cast<uint16_t>(full_scale_);
   };
   const std::string& pattern = options.defect_list;
+  if (pattern == "rowstart")
+    for (uint32_t x = 0; x < 8; ++x) place(x, options.roi_y, x);
   for (uint32_t k = 0; defect_list_.size() < wanted && k < 64 * wanted; ++k) {
     if (pattern == "cluster") {
       uint32_t x = static_cast<uint32_t>(random.range(0, width_ - 1));

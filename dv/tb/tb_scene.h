@@ -50,6 +50,10 @@ class Scene {
   uint32_t raw_code(const Patch& patch, int degrees) const;
 
   uint32_t full_scale() const { return full_scale_; }
+  bool has_patches() const { return !patch_map_.empty(); }
+  bool any_checkable() const {
+    return std::any_of(patches_.begin(), patches_.end(), [](const Patch& patch) { return patch.checkable; });
+  }
   uint32_t width() const { return width_; }
   uint32_t height() const { return height_; }
 

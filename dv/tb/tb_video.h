@@ -41,6 +41,7 @@ class VideoSource {
 
   // Append frames beyond those asked for
   void add_frames(uint32_t count) { frames_ += count; }
+  uint32_t frames_unstarted() const { return frames_ - next_frame_; }
 
  private:
   void build_frame(uint32_t index);

@@ -12,6 +12,8 @@ import time
 from concurrent.futures import ThreadPoolExecutor, as_completed
 
 PASS_LINE = re.compile(r"^dpl_tb: PASS\b", re.MULTILINE)
+REFUSED_LINE = re.compile(r"^dpl_tb: REFUSED \((.*)\)$", re.MULTILINE)
+REFUSED_EXIT = 3
 NAME = re.compile(r"^[A-Za-z0-9_.-]+$")
 
 
@@ -69,6 +71,7 @@ def command_for(words, binary, seed, coverage_dir=None, name=None):
 
 
 def run_case(name, command, timeout, log_dir):
+    """Run one case; the result is pass, fail or refused, with the reason."""
     start = time.time()
     log_path = os.path.join(log_dir, f"{name}.log")
     with open(log_path, "w", encoding="utf-8") as log:
@@ -79,7 +82,7 @@ def run_case(name, command, timeout, log_dir):
                                        start_new_session=True, text=True, errors="replace")
         except OSError as error:
             log.write(f"cannot start: {error}\n")
-            return name, False, f"cannot start ({error})", time.time() - start, log_path
+            return name, "fail", f"cannot start ({error})", time.time() - start, log_path
         try:
             output, _ = process.communicate(timeout=timeout)
             timed_out = False
@@ -90,13 +93,16 @@ def run_case(name, command, timeout, log_dir):
         log.write(output)
 
     elapsed = time.time() - start
+    refused = REFUSED_LINE.search(output)
     if timed_out:
-        return name, False, f"timed out after {timeout} s", elapsed, log_path
+        return name, "fail", f"timed out after {timeout} s", elapsed, log_path
+    if process.returncode == REFUSED_EXIT and refused:
+        return name, "refused", f"refused: {refused.group(1)}", elapsed, log_path
     if process.returncode != 0:
-        return name, False, f"exit {process.returncode}", elapsed, log_path
+        return name, "fail", f"exit {process.returncode}", elapsed, log_path
     if not PASS_LINE.search(output):
-        return name, False, "no PASS summary", elapsed, log_path
-    return name, True, "", elapsed, log_path
+        return name, "fail", "no PASS summary", elapsed, log_path
+    return name, "pass", "", elapsed, log_path
 
 
 def main():
@@ -133,8 +139,8 @@ def main():
                                args.timeout, args.logs)
                    for name, words in cases]
         for future in as_completed(futures):
-            name, ok, why, elapsed, log_path = future.result()
-            if ok:
+            name, result, why, elapsed, log_path = future.result()
+            if result == "pass":
                 passed += 1
                 note = " (listed as a known issue, remove it from the list)" if name in known else ""
                 print(f"PASS  {name} ({elapsed:.1f} s){note}", flush=True)
@@ -143,7 +149,8 @@ def main():
                 print(f"KNOWN {name} ({elapsed:.1f} s): {why}; {known[name]}", flush=True)
             else:
                 failed += 1
-                print(f"FAIL  {name} ({elapsed:.1f} s): {why}, log {log_path}", flush=True)
+                label = "REFUSED" if result == "refused" else "FAIL "
+                print(f"{label} {name} ({elapsed:.1f} s): {why}, log {log_path}", flush=True)
 
     for problem in problems:
         failed += 1
