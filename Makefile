@@ -6,6 +6,7 @@ BUILD ?= build
 
 include tools/flow.mk
 include dv/dv.mk
+include dv/random.mk
 include dv/coverage.mk
 include dv/model/model.mk
 include dv/unit/dms.mk
@@ -25,7 +26,7 @@ lint:
 	sh scripts/lint.sh
 
 # Model checks, unit testbenches, then the top-level suite
-test: model-check sram-unit dms-unit pol-unit dma-unit sts-unit suite
+test: model-check sram-unit dms-unit pol-unit dma-unit sts-unit suite random-short
 
 # Draw nothing, run every row of the mutant table
 mutants:

@@ -51,7 +51,7 @@ stands for every case that starts with it.
      - ``rgb_*``
      - 
    * - Write DMA (bursts, 4 KB boundary, outstanding limit, error responses)
-     - ``back_to_back*``, ``err_resp_mid``, ``geom_early_err_resp``
+     - ``back_to_back*``, ``err_resp_mid``, ``geom_early_err_resp``, ``flow_*``
      - ``dpl_dma_tb.cpp``
    * - Enable, commit and reset under traffic
      - ``disable_mid``, ``commit_last_line``, ``half_change``, ``reset_mid*``,
@@ -69,6 +69,26 @@ stands for every case that starts with it.
    * - RAM wrappers
      - 
      - ``dpl_sram_tb.sv``
+
+Random configurations
+---------------------
+
+``make random N=200 RSEED=1`` draws N configurations of the harness from
+the seed RSEED and runs them on JOBS parallel jobs. A draw covers the whole
+option space of the harness: scene, frame size, bit width, layout,
+demosaic mode, planes, memory acceptance and response latency, ROI, black
+level, floor, noise, defects, calibration grid, statistics and input pace,
+with at most one mid-run event (a geometry fault, an error response, a
+commit in the last line, a shadow write without commit, a reset or a
+disable). Each configuration is kept short by an estimate of its cycles.
+The run prints every failing command line, and it fails on any failure or
+refusal.
+
+The harness refuses a contradictory command line (for example an error
+response aimed at a frame that is never sent) with exit code 3, and it
+prints the checks that the options leave out. Both runners report a
+refusal as such, never as a pass. ``make test`` includes
+``random-short``, a fixed draw of 48 short configurations from seed 7.
 
 Coverage
 --------

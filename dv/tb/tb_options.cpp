@@ -55,6 +55,8 @@ std::string contradiction(const Options& options, const std::vector<std::string>
     return "--reset-mid discards the bookkeeping of the other mid-run event; give it alone";
   if (options.err_resp && options.reset_mid) return "--err-resp is forgotten by the memory model at --reset-mid";
   if (options.err_resp && options.planes.empty()) return "--err-resp needs a plane to answer";
+  if (options.err_resp && options.err_frame > 3)
+    return "--err-resp aims at frames 1 to 3 only, because the memory model finds the frame by its ring slot";
   if (options.err_resp && options.err_frame > options.frames)
     return "--err-resp aims at frame " + std::to_string(options.err_frame) + " of " +
            std::to_string(options.frames) + "; raise --frames";

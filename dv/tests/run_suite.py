@@ -15,6 +15,8 @@ PASS_LINE = re.compile(r"^dpl_tb: PASS\b", re.MULTILINE)
 REFUSED_LINE = re.compile(r"^dpl_tb: REFUSED \((.*)\)$", re.MULTILINE)
 REFUSED_EXIT = 3
 NAME = re.compile(r"^[A-Za-z0-9_.-]+$")
+# Known issues may also name draws of the random configurations, random_SEED_INDEX
+RANDOM_DRAW = re.compile(r"^random_\d+_\d{3}$")
 
 
 def read_suite(path):
@@ -46,7 +48,7 @@ def read_known(path, names):
             if not text or text.startswith("#"):
                 continue
             parts = text.split(None, 1)
-            if len(parts) < 2 or parts[0] not in names:
+            if len(parts) < 2 or (parts[0] not in names and not RANDOM_DRAW.match(parts[0])):
                 problems.append(f"{path}:{number}: needs a case of the suite and a reason: '{text}'")
                 continue
             known[parts[0]] = parts[1]
