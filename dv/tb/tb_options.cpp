@@ -313,5 +313,16 @@ bool parse_options(int argc, char** argv, Options& options) {
   if (options.frames != asked)
     options.notes.push_back("runs " + std::to_string(options.frames) + " frames, because the event needs a frame after it");
   options.refusal = contradiction(options, given);
+
+  // Note options that have nothing to act on
+  auto has = [&](const char* name) { return std::find(given.begin(), given.end(), name) != given.end(); };
+  const bool rgb = std::find(options.planes.begin(), options.planes.end(), DPL_FMT_RGB) != options.planes.end();
+  if (!rgb && (has("--tone") || has("--gain") || has("--map-shift")))
+    options.notes.push_back("--tone, --gain and --map-shift act only on an rgb plane");
+  if (has("--dms-ratio") && options.dms != DPL_FORMAT_DMS_EDGE) options.notes.push_back("--dms-ratio acts only in edge mode");
+  if (options.half && options.dms != DPL_FORMAT_DMS_SUPER)
+    options.notes.push_back("FORMAT.HALF is written, but it acts only in superpixel mode");
+  if (options.planes.empty() && (has("--mem-accept") || has("--resp-lat") || has("--burst-age")))
+    options.notes.push_back("--mem-accept, --resp-lat and --burst-age have no plane to act on");
   return true;
 }
