@@ -1293,6 +1293,12 @@ int Bench::run() {
     wait_idle("after the last frame");
     handle_irq();
     final_checks();
+
+    // A mid-run event that never happened leaves its checks undone
+    if (options_.reset_mid && !was_reset) fail("the reset was never applied (the source left no room for it)");
+    if (options_.disable_mid && !disabled) fail("CTRL.ENABLE was never cleared in mid-frame");
+    if (options_.write_no_commit && !shadow_written) fail("the shadow registers were never written without a commit");
+    if (options_.commit_last_line && committed.empty()) fail("no commit was written during a last line");
   } catch (const BenchAbort& abort) {
     abort_reason = abort.reason;
     ++failures_;
