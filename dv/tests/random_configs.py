@@ -137,7 +137,12 @@ def draw(rng, mode):
         flags.append("--" + event)
     elif event == "reset-mid":
         frames = max(frames, 2)
-        flags.append("--reset-mid")
+        if rng.random() < 0.3:
+            # Reset a set time after frame 0's last beat, inside the vertical blanking
+            c["reset-drain"] = rng.randint(0, 300)
+            c["vblank"] = c["reset-drain"] + 100
+        else:
+            flags.append("--reset-mid")
         if rng.random() < 0.3:
             c["reset-cycles"] = rng.randint(1, 8)
     c["frames"] = frames
