@@ -101,6 +101,7 @@ void Bench::report_scope() {
   else if (!scene_.any_checkable()) skip("true Stokes values", "every region is within the noise of zero or full scale");
   else truth_applies_ = true;
   if (options_.noise > 0.0 && scene_.has_patches()) skip("exact Stokes codes", "noise is added");
+  exact_applies_ = scene_.has_patches() && options_.noise == 0.0 && stokes_plane && !tiny && scene_.any_checkable();
   if (!measure_latency_) skip("latency", "it needs --mem-accept 1 and no fault, reset, disable or error response");
   if (options_.expect_accept < 0.0) skip("input acceptance target", "no --expect-accept was given");
   if (!options_.stats) skip("tile statistics", "no --stats was given");
@@ -1330,6 +1331,10 @@ int Bench::run() {
   if (options_.scene == "uniform" && truth_applies_ && truth_frames_ > 0 && truth_checked_ == 0) {
     ++failures_;
     std::printf("ERROR no pixel was checked against the true Stokes values\n");
+  }
+  if (options_.scene == "uniform" && exact_applies_ && truth_frames_ > 0 && exact_checked_ == 0) {
+    ++failures_;
+    std::printf("ERROR no value was checked against the exact Stokes codes\n");
   }
   if (frames_checked_ == 0) {
     ++failures_;

@@ -176,6 +176,7 @@ class Bench {
   uint32_t latency_frames_ = 0;
   uint64_t truth_checked_ = 0;
   bool truth_applies_ = false;
+  bool exact_applies_ = false;
   uint32_t truth_frames_ = 0;
   uint64_t exact_checked_ = 0;
 
