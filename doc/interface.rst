@@ -899,6 +899,11 @@ response is ``OKAY``. Byte strobes are honored on RW registers.
      - RO
      - 0
      - 15:0 frame number of the published bank, 16 PUBLISHED
+   * - 0x038
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - 15:0 MINOR, 31:16 MAJOR (release 1.0)
    * - 0x040
      - ``GEOM_SIZE``
      - S

@@ -446,6 +446,7 @@ module dpl_reg (
     local_rd_data = 32'd0;
     case (rd_offset)
       `DPL_REG_ID: local_rd_data = `DPL_REG_ID_VALUE;
+      `DPL_REG_VERSION: local_rd_data = `DPL_REG_VERSION_VALUE;
       `DPL_REG_CTRL: local_rd_data[`DPL_REG_CTRL_ENABLE_BIT] = enable_reg;
       `DPL_REG_STATUS: begin
         local_rd_data[`DPL_REG_STATUS_IDLE_BIT] = idle_reg;
