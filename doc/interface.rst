@@ -335,13 +335,8 @@ look hot or cold and never enters a median.
 **Loading the list.** A frame walks its list from its start-of-frame beat,
 which can come before the frame becomes active, while the previous frame
 drains and the crop drops the new frame's first rows. Writes through
-``DEFECT_WIN`` therefore go to the bank that the last frame accepted does
-not use, which is the bank that the active set does not use once that frame
-is active. A write applied in the cycle in which a start-of-frame beat is
-accepted goes to the bank that was not in use before that frame. When the
-new frame selects that bank, it uses the written entry. After
-``COMMIT_TAKEN``, writes go to the bank that the committed set does not
-select.
+``DEFECT_WIN`` follow the bank rule of "Tables", so they never reach a list
+that a frame walks.
 
 Demosaic
 --------
@@ -742,13 +737,35 @@ Tables
 ------
 
 The calibration grid, the defect list and the tone table each have two
-banks. The active set selects the bank each one uses. A write through a
-table window always goes to the bank that the active set does not use in
-the cycle the write is applied (for the defect list, the bank that the last
-frame accepted does not use, as "Defect correction" describes), so a load
-never disturbs the frame in flight. To load a table, write the bank that is
-not in use, change the bank field, and commit. Table windows are write-only
-and read as 0.
+banks. A frame uses the banks that its set selects (``CAL.BANK``,
+``DPC.BANK`` and ``MAP.TONE_BANK``) from the cycle its start-of-frame beat is
+accepted until it has left the color map and the statistics unit. The next
+frame's start-of-frame beat and its first y0 lines are accepted while the
+previous frame drains, so up to two frames can be in the pipeline.
+
+A write through a table window goes to the bank that the frame accepted
+last does not use (bank 1 after reset). If the frame before it is still in
+the pipeline and uses that bank, the write waits until that frame has left,
+and its write response is held back meanwhile. Only writes that store can
+wait (every defect list and tone table write, and word 5 of a knot). Reads
+are answered while a write waits. A table write therefore never changes a
+bank that a frame in the pipeline uses.
+
+For example, you load grid bank 1, set ``CAL.BANK`` to 1 and commit, and the
+next frame (y0 = 40) takes the set. A grid write after ``COMMIT_TAKEN`` goes
+to bank 0, which the previous frame still uses for its last rows, so the
+write waits until that frame has left.
+
+The older frame drains without further input, so the wait always ends, and
+the held response is sent no later than the cycle in which ``FRAME_DONE`` of
+the older frame is raised. While memory keeps pace, the wait lasts about
+y0 + 4 lines of W/4 cycles (W and y0 of the older frame), the time the
+older frame needs for its pad and flush rows. Firmware that waits for
+``FRAME_DONE`` of the last frame that uses a bank before it writes that
+bank never sees the wait.
+
+To load a table, write it through its window, select the bank you wrote in
+the shadow set, and commit. Table windows are write-only and read as 0.
 
 * Defect list: entry i at ``DEFECT_WIN + 4i``, X in bits 12:0 and Y in bits
   25:13, in sensor coordinates.
@@ -1063,8 +1080,9 @@ Requests that meet
        the commit stays pending for the next frame
    * - shadow register write and the start-of-frame beat accepted
      - the frame does not see the write
-   * - table write and the change of active set at a frame start
-     - the write goes to the bank that was not in use before the change
+   * - table write and the start-of-frame beat accepted
+     - the write is taken after the frame: it goes to the bank that the new
+       frame does not use, and waits while the previous frame uses that bank
    * - W1C write to ``IRQ_STATUS``, ``ERR`` or ``STATUS.STS_OVERRUN`` and the event that sets the bit
      - the bit stays set
    * - W1C write that clears the last ``ERR`` bit and a new error

@@ -135,6 +135,8 @@ module dpl_reg (
   wire [        AW-1:0] wr_addr;
   wire [          31:0] wr_data;
   wire [           3:0] wr_strb;
+  wire                  wr_defer;
+  wire                  wr_done;
   wire                  rd_en;
   wire [        AW-1:0] rd_addr;
   reg                   rd_done_reg;
@@ -166,6 +168,8 @@ module dpl_reg (
   reg                   release_reg;
   reg                   sts_wait_reg;
 
+  wire                  snap_cal_bank;
+  wire                  snap_tone_bank;
   wire                  pending;
   wire                  commit_taken;
   wire                  frame_done;
@@ -197,6 +201,8 @@ module dpl_reg (
       .wr_addr       (wr_addr),
       .wr_data       (wr_data),
       .wr_strb       (wr_strb),
+      .wr_defer      (wr_defer),
+      .wr_done       (wr_done),
       .rd_en         (rd_en),
       .rd_addr       (rd_addr),
       .rd_done       (rd_done_reg),
@@ -254,31 +260,37 @@ module dpl_reg (
       .nxt_y0           (nxt_y0),
       .list_static      (list_static),
       .list_bank        (list_bank),
-      .list_count       (list_count)
+      .list_count       (list_count),
+      .snap_cal_bank    (snap_cal_bank),
+      .snap_tone_bank   (snap_tone_bank)
   );
 
   // Table windows
   dpl_reg_table u_table (
-      .aclk             (aclk),
-      .aresetn          (aresetn),
-      .wr_en            (wr_en),
-      .wr_offset        (wr_offset),
-      .wr_data          (wr_data),
-      .list_bank        (list_bank),
-      .act_cal_bank     (act_cal_bank),
-      .act_map_tone_bank(act_map_tone_bank),
-      .dpc_wr_en        (dpc_wr_en),
-      .dpc_wr_bank      (dpc_wr_bank),
-      .dpc_wr_addr      (dpc_wr_addr),
-      .dpc_wr_data      (dpc_wr_data),
-      .cal_wr_en        (cal_wr_en),
-      .cal_wr_bank      (cal_wr_bank),
-      .cal_wr_knot      (cal_wr_knot),
-      .cal_wr_data      (cal_wr_data),
-      .tone_wr_en       (tone_wr_en),
-      .tone_wr_bank     (tone_wr_bank),
-      .tone_wr_addr     (tone_wr_addr),
-      .tone_wr_data     (tone_wr_data)
+      .aclk          (aclk),
+      .aresetn       (aresetn),
+      .wr_en         (wr_en),
+      .wr_offset     (wr_offset),
+      .wr_data       (wr_data),
+      .wr_defer      (wr_defer),
+      .wr_done       (wr_done),
+      .fe_sof_accept (fe_sof_accept),
+      .sts_frame_done(sts_frame_done),
+      .list_bank     (list_bank),
+      .snap_cal_bank (snap_cal_bank),
+      .snap_tone_bank(snap_tone_bank),
+      .dpc_wr_en     (dpc_wr_en),
+      .dpc_wr_bank   (dpc_wr_bank),
+      .dpc_wr_addr   (dpc_wr_addr),
+      .dpc_wr_data   (dpc_wr_data),
+      .cal_wr_en     (cal_wr_en),
+      .cal_wr_bank   (cal_wr_bank),
+      .cal_wr_knot   (cal_wr_knot),
+      .cal_wr_data   (cal_wr_data),
+      .tone_wr_en    (tone_wr_en),
+      .tone_wr_bank  (tone_wr_bank),
+      .tone_wr_addr  (tone_wr_addr),
+      .tone_wr_data  (tone_wr_data)
   );
 
   // Frame completion
@@ -416,8 +428,8 @@ module dpl_reg (
       err_first_frame_reg <= {FRAME_W{1'b0}};
       dma_err_frame_reg   <= {FRAME_W{1'b0}};
     end else begin
-      err_geom_reg  <= err_geom_left | fe_err;
-      err_dma_reg   <= err_dma_left || dma_err;
+      err_geom_reg <= err_geom_left | fe_err;
+      err_dma_reg  <= err_dma_left || dma_err;
       if (err_new && !(|err_geom_left) && !err_dma_left) begin
         err_first_code_reg  <= err_lowest;
         err_first_frame_reg <= (|fe_err) ? frame_number_reg : dma_err_frame;

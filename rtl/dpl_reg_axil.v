@@ -30,6 +30,8 @@ module dpl_reg_axil (
     output wire [`DPL_AXIL_ADDR_W-1:0] wr_addr,
     output wire [                31:0] wr_data,
     output wire [                 3:0] wr_strb,
+    input  wire                        wr_defer,
+    input  wire                        wr_done,
     output wire                        rd_en,
     output wire [`DPL_AXIL_ADDR_W-1:0] rd_addr,
     input  wire                        rd_done,
@@ -49,6 +51,7 @@ module dpl_reg_axil (
   reg  [                31:0] w_data_reg;
   reg  [                 3:0] w_strb_reg;
   reg                         bvalid_reg;
+  reg                         defer_reg;
   reg  [                 1:0] read_state_reg;
   reg  [                 1:0] read_state_next;
   reg  [`DPL_AXIL_ADDR_W-1:0] ar_addr_reg;
@@ -69,8 +72,9 @@ module dpl_reg_axil (
   assign s_axil_rdata = rd_data;
   assign s_axil_rresp = RESP_OKAY;
 
-  // Apply a write once address and data are both held
-  assign wr_en = aw_held_reg && w_held_reg && !bvalid_reg;
+  // Apply a write once address and data are both held and the last one is
+  // answered
+  assign wr_en = aw_held_reg && w_held_reg && !bvalid_reg && !defer_reg;
   assign wr_addr = aw_addr_reg;
   assign wr_data = w_data_reg;
   assign wr_strb = w_strb_reg;
@@ -113,11 +117,21 @@ module dpl_reg_axil (
     end
   end
 
-  // Write response
+  // Write response, held back for a table write until it is done
+  always @(posedge aclk) begin
+    if (!aresetn) begin
+      defer_reg <= 1'b0;
+    end else if (wr_en && wr_defer) begin
+      defer_reg <= 1'b1;
+    end else if (wr_done) begin
+      defer_reg <= 1'b0;
+    end
+  end
+
   always @(posedge aclk) begin
     if (!aresetn) begin
       bvalid_reg <= 1'b0;
-    end else if (wr_en) begin
+    end else if ((wr_en && !wr_defer) || wr_done) begin
       bvalid_reg <= 1'b1;
     end else if (b_fire) begin
       bvalid_reg <= 1'b0;

@@ -60,10 +60,12 @@ module dpl_reg_cfg (
     output wire [`DPL_X_W-1:0] nxt_x0,
     output wire [`DPL_Y_W-2:0] nxt_y0,
 
-    // List settings of the frame accepted last
+    // List settings and table banks of the frame accepted last
     output wire        list_static,
     output wire        list_bank,
-    output wire [12:0] list_count
+    output wire [12:0] list_count,
+    output wire        snap_cal_bank,
+    output wire        snap_tone_bank
 );
 
   localparam SLOTS = `DPL_SLOTS;
@@ -588,12 +590,17 @@ module dpl_reg_cfg (
     end
   end
 
-  // Pick the list settings out of the snapshot, counting fields from its end
-  localparam DPC_COUNT_AT = PLANE_W + 8 + 16 + 1 + 4 + 8 + 2 * PIX_W;
+  // Pick the list settings and banks out of the snapshot, counting fields
+  // from its end
+  localparam TONE_BANK_AT = PLANE_W + 8 + 16;
+  localparam DPC_COUNT_AT = TONE_BANK_AT + 1 + 4 + 8 + 2 * PIX_W;
+  localparam CAL_BANK_AT = DPC_COUNT_AT + 16 + 8 + 18 + 1;
 
   assign list_count = snapshot_reg[DPC_COUNT_AT+:13];
   assign list_bank = snapshot_reg[DPC_COUNT_AT+13];
   assign list_static = snapshot_reg[DPC_COUNT_AT+15];
+  assign snap_cal_bank = snapshot_reg[CAL_BANK_AT];
+  assign snap_tone_bank = snapshot_reg[TONE_BANK_AT];
 
   assign pending = pending_reg;
   assign commit_taken = take;

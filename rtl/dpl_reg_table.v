@@ -8,15 +8,20 @@ module dpl_reg_table (
     input wire aresetn,
 
     // Register access
-    input wire        wr_en,
-    input wire [31:0] wr_offset,
-    input wire [31:0] wr_data,
+    input  wire        wr_en,
+    input  wire [31:0] wr_offset,
+    input  wire [31:0] wr_data,
+    output wire        wr_defer,
+    output wire        wr_done,
 
-    // Banks in use, the list's by the frame accepted last and the others by
-    // the active set
+    // Frames entering and leaving the pipeline
+    input wire fe_sof_accept,
+    input wire sts_frame_done,
+
+    // Table banks of the frame accepted last
     input wire list_bank,
-    input wire act_cal_bank,
-    input wire act_map_tone_bank,
+    input wire snap_cal_bank,
+    input wire snap_tone_bank,
 
     // Table writes
     output reg                       dpc_wr_en,
@@ -43,6 +48,8 @@ module dpl_reg_table (
   localparam [`DPL_KNOT_IDX_W-1:0] KNOTS = `DPL_KNOTS_MAX * `DPL_KNOTS_MAX;
   localparam STAGED = `DPL_REG_CAL_WORDS - 1;
   localparam [2:0] LAST_WORD = STAGED;
+  localparam ENTRY_W = DEFECT_SPAN_W - 2;
+  localparam [1:0] FRAMES_MAX = 2'd2;
 
   // Decode the windows. An address that is not word aligned is unmapped.
   wire aligned = (wr_offset[1:0] == 2'b00);
@@ -52,6 +59,10 @@ module dpl_reg_table (
   wire [`DPL_KNOT_IDX_W-1:0] knot = wr_offset[CAL_SPAN_W-1:KNOT_SPAN_W];
   wire [2:0] word = wr_offset[KNOT_SPAN_W-1:2];
   wire knot_ok = (knot < KNOTS);
+  wire cal_store = cal_hit && (word == LAST_WORD) && knot_ok;
+
+  // Writes that change a bank answer only once they are applied
+  assign wr_defer = defect_hit || cal_store || tone_hit;
 
   reg [32*STAGED-1:0] staged_reg;
 
@@ -62,29 +73,95 @@ module dpl_reg_table (
     end
   end
 
-  // Issue the writes to the bank not in use
+  // Count the frames in the pipeline, from the start-of-frame beat until
+  // the statistics retire them, and keep the banks of the older one
+  reg [1:0] frames_reg;
+  reg       older_dpc_bank_reg;
+  reg       older_cal_bank_reg;
+  reg       older_tone_bank_reg;
+
+  always @(posedge aclk) begin
+    if (!aresetn) begin
+      frames_reg <= 2'd0;
+    end else begin
+      frames_reg <= frames_reg + {1'b0, fe_sof_accept} - {1'b0, sts_frame_done};
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (fe_sof_accept) begin
+      older_dpc_bank_reg  <= list_bank;
+      older_cal_bank_reg  <= snap_cal_bank;
+      older_tone_bank_reg <= snap_tone_bank;
+    end
+  end
+
+  // Hold the write until it can be applied
+  reg               dpc_req_reg;
+  reg               cal_req_reg;
+  reg               tone_req_reg;
+  reg [ENTRY_W-1:0] addr_req_reg;
+  reg [       31:0] data_req_reg;
+
+  always @(posedge aclk) begin
+    if (!aresetn) begin
+      dpc_req_reg  <= 1'b0;
+      cal_req_reg  <= 1'b0;
+      tone_req_reg <= 1'b0;
+    end else if (wr_en) begin
+      dpc_req_reg  <= defect_hit;
+      cal_req_reg  <= cal_store;
+      tone_req_reg <= tone_hit;
+    end else if (wr_done) begin
+      dpc_req_reg  <= 1'b0;
+      cal_req_reg  <= 1'b0;
+      tone_req_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (wr_en) begin
+      addr_req_reg <= cal_hit ? {{(ENTRY_W - `DPL_KNOT_IDX_W) {1'b0}}, knot}
+          : wr_offset[DEFECT_SPAN_W-1:2];
+      data_req_reg <= wr_data;
+    end
+  end
+
+  // The bank a write takes is the one that the newest frame does not use. It
+  // waits while the older frame still uses that bank, and for one cycle at a
+  // start-of-frame beat, so that the write is ordered after that frame.
+  wire two_frames = (frames_reg == FRAMES_MAX);
+  wire dpc_clash = dpc_req_reg && (older_dpc_bank_reg != list_bank);
+  wire cal_clash = cal_req_reg && (older_cal_bank_reg != snap_cal_bank);
+  wire tone_clash = tone_req_reg && (older_tone_bank_reg != snap_tone_bank);
+  wire clash = two_frames && (dpc_clash || cal_clash || tone_clash);
+  wire requested = dpc_req_reg || cal_req_reg || tone_req_reg;
+
+  assign wr_done = requested && !clash && !fe_sof_accept;
+
+  // Issue the writes
   always @(posedge aclk) begin
     if (!aresetn) begin
       dpc_wr_en  <= 1'b0;
       cal_wr_en  <= 1'b0;
       tone_wr_en <= 1'b0;
     end else begin
-      dpc_wr_en  <= wr_en && defect_hit;
-      cal_wr_en  <= wr_en && cal_hit && (word == LAST_WORD) && knot_ok;
-      tone_wr_en <= wr_en && tone_hit;
+      dpc_wr_en  <= wr_done && dpc_req_reg;
+      cal_wr_en  <= wr_done && cal_req_reg;
+      tone_wr_en <= wr_done && tone_req_reg;
     end
   end
 
   always @(posedge aclk) begin
     dpc_wr_bank  <= !list_bank;
-    dpc_wr_addr  <= wr_offset[DEFECT_SPAN_W-1:2];
-    dpc_wr_data  <= wr_data[`DPL_DEFECT_W-1:0];
-    cal_wr_bank  <= !act_cal_bank;
-    cal_wr_knot  <= knot;
-    cal_wr_data  <= {wr_data, staged_reg};
-    tone_wr_bank <= !act_map_tone_bank;
-    tone_wr_addr <= wr_offset[TONE_SPAN_W-1:2];
-    tone_wr_data <= wr_data[7:0];
+    dpc_wr_addr  <= addr_req_reg;
+    dpc_wr_data  <= data_req_reg[`DPL_DEFECT_W-1:0];
+    cal_wr_bank  <= !snap_cal_bank;
+    cal_wr_knot  <= addr_req_reg[`DPL_KNOT_IDX_W-1:0];
+    cal_wr_data  <= {data_req_reg, staged_reg};
+    tone_wr_bank <= !snap_tone_bank;
+    tone_wr_addr <= addr_req_reg[7:0];
+    tone_wr_data <= data_req_reg[7:0];
   end
 
 endmodule

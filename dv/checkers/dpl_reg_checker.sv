@@ -35,9 +35,21 @@ module dpl_reg_checker (
     input logic [             3:0] irq_status,
     input logic [             3:0] irq_enable,
     input logic [           114:0] act_sample,
-    input logic                    list_bank,
-    input logic                    act_cal_bank,
-    input logic                    act_map_tone_bank,
+    input logic                    fe_idle,
+    input logic                    sts_frame_done,
+
+    // Table banks of the shadow set and of the frame accepted last
+    input logic shadow_dpc_bank,
+    input logic shadow_cal_bank,
+    input logic shadow_tone_bank,
+    input logic list_bank,
+    input logic snap_cal_bank,
+    input logic snap_tone_bank,
+
+    // Held table write
+    input logic       write_held,
+    input logic [2:0] table_request,
+    input logic [1:0] frames_counted,
 
     // Table writes
     input logic dpc_wr_en,
@@ -53,7 +65,6 @@ module dpl_reg_checker (
 
     // Completion tracker
     input logic       dma_frame_done,
-    input logic       sts_frame_done,
     input logic [2:0] done_count,
     input logic [2:0] done_credit
 );
@@ -175,18 +186,90 @@ module dpl_reg_checker (
   assert property (irq == $past(|(irq_status & irq_enable)))
   else $error("%m: irq does not follow the enabled status");
 
-  // Table writes go to the bank not in use, the list's by the frame accepted last
+  // Follow the frames in the pipeline and the banks each one took
+  logic [1:0] frames;
+  logic [2:0] newest_bank;
+  logic [2:0] older_bank;
+
+  wire  [2:0] shadow_bank = {shadow_tone_bank, shadow_cal_bank, shadow_dpc_bank};
+
+  always_ff @(posedge aclk) begin
+    if (!aresetn) begin
+      frames      <= 2'd0;
+      newest_bank <= 3'b000;
+    end else begin
+      frames <= frames + 2'(fe_sof_accept) - 2'(sts_frame_done);
+      if (fe_sof_accept && pending) begin
+        newest_bank <= shadow_bank;
+      end
+    end
+  end
+
+  always_ff @(posedge aclk) begin
+    if (fe_sof_accept) begin
+      older_bank <= newest_bank;
+    end
+  end
+
+  assert_frames_max :
+  assert property (fe_sof_accept |-> frames != 2'd2)
+  else $error("%m: a third frame entered the pipeline");
+
+  assert_frames_retired :
+  assert property (sts_frame_done |-> frames != 2'd0)
+  else $error("%m: a frame retired that was never accepted");
+
+  assert_frames_idle :
+  assert property (fe_idle |-> frames == 2'd0)
+  else $error("%m: front end idle with a frame not retired");
+
+  assert_frames_counted :
+  assert property (frames_counted == frames)
+  else $error("%m: frame count differs");
+
+  assert_snapshot_banks :
+  assert property ({snap_tone_bank, snap_cal_bank, list_bank} == newest_bank)
+  else $error("%m: snapshot banks differ from the committed ones");
+
+  // A table write reaches a bank that no frame in the pipeline uses
+  wire two_frames = (frames == 2'd2);
+
   assert_dpc_bank :
-  assert property (dpc_wr_en |-> dpc_wr_bank != $past(list_bank))
-  else $error("%m: defect write to the bank in use");
+  assert property (dpc_wr_en |-> dpc_wr_bank != newest_bank[0] &&
+                   !(two_frames && dpc_wr_bank == older_bank[0]))
+  else $error("%m: defect write to a bank in use");
 
   assert_cal_bank :
-  assert property (cal_wr_en |-> cal_wr_bank != $past(act_cal_bank))
-  else $error("%m: calibration write to the active bank");
+  assert property (cal_wr_en |-> cal_wr_bank != newest_bank[1] &&
+                   !(two_frames && cal_wr_bank == older_bank[1]))
+  else $error("%m: calibration write to a bank in use");
 
   assert_tone_bank :
-  assert property (tone_wr_en |-> tone_wr_bank != $past(act_map_tone_bank))
-  else $error("%m: tone write to the active bank");
+  assert property (tone_wr_en |-> tone_wr_bank != newest_bank[2] &&
+                   !(two_frames && tone_wr_bank == older_bank[2]))
+  else $error("%m: tone write to a bank in use");
+
+  // A held write waits only while the older frame uses its bank or a frame
+  // is accepted, and is answered in the cycle it is applied
+  wire clash = two_frames && |(table_request & (older_bank ^ newest_bank));
+
+  assert_held_applied :
+  assert property (write_held && !clash && !fe_sof_accept |=> !write_held)
+  else $error("%m: table write held after the older frame left");
+
+  assert_held_answer :
+  assert property (dpc_wr_en || cal_wr_en || tone_wr_en |-> s_axil_bvalid && $past(write_held))
+  else $error("%m: table write applied without its response");
+
+  assert_held_request :
+  assert property (write_held |-> $onehot(table_request))
+  else $error("%m: held write without one table request");
+
+  cover_held_clash :
+  cover property (write_held && clash);
+
+  cover_held_at_start :
+  cover property (write_held && fe_sof_accept);
 
   assert_one_table :
   assert property ($onehot0({dpc_wr_en, cal_wr_en, tone_wr_en}))
@@ -249,9 +332,17 @@ bind dpl_reg dpl_reg_checker u_reg_checker (
       act_burst_age,
       act_pol_floor
     }),
+    .fe_idle(fe_idle),
+    .sts_frame_done(sts_frame_done),
+    .shadow_dpc_bank(u_cfg.dpc_bank_reg),
+    .shadow_cal_bank(u_cfg.cal_bank_reg),
+    .shadow_tone_bank(u_cfg.tone_bank_reg),
     .list_bank(list_bank),
-    .act_cal_bank(act_cal_bank),
-    .act_map_tone_bank(act_map_tone_bank),
+    .snap_cal_bank(snap_cal_bank),
+    .snap_tone_bank(snap_tone_bank),
+    .write_held(u_axil.defer_reg),
+    .table_request({u_table.tone_req_reg, u_table.cal_req_reg, u_table.dpc_req_reg}),
+    .frames_counted(u_table.frames_reg),
     .dpc_wr_en(dpc_wr_en),
     .dpc_wr_bank(dpc_wr_bank),
     .cal_wr_en(cal_wr_en),
@@ -261,7 +352,6 @@ bind dpl_reg dpl_reg_checker u_reg_checker (
     .sts_rd_en(sts_rd_en),
     .sts_rd_valid(sts_rd_valid),
     .dma_frame_done(dma_frame_done),
-    .sts_frame_done(sts_frame_done),
     .done_count(u_done.count_reg),
     .done_credit(u_done.credit_reg)
 );
