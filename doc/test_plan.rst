@@ -297,3 +297,51 @@ there are several), and each must be hit.
      - 1
      - a frame's statistics are discarded because a bank is still published
      - ``sts_overrun``
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the write DMA at a reduced size: one
+plane slot, 16-word slot FIFOs and four outstanding bursts. The
+environment in ``formal/dpl_dma_formal.sv`` resets at random, stalls every
+channel at random, starts and ends frames, and answers bursts in order with
+any response code, errors included. The properties are the immediate
+assertions of ``dv/checkers/dpl_dma_flight_checker.sv``. Their concurrent
+forms in the same file run in every case of the DMA unit testbench
+(``make dma-unit``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Property
+     - Proof
+   * - At most the limit of bursts are outstanding at the port, and a
+       response is accepted only while a burst is outstanding
+     - unbounded
+   * - The DMA's outstanding count equals the bursts in flight plus its
+       pending AW and response registers, the tag queue holds one entry for
+       each, and neither is empty when a response is taken
+     - unbounded
+   * - No W beat is sent unless an accepted AW waits for data, and no more
+       bursts have started data than are outstanding
+     - unbounded
+   * - ``WLAST`` is set on exactly the beat that the burst's ``AWLEN`` gives
+     - 21 cycles
+   * - With an accepted burst waiting for data, the data channel is idle for
+       at most two cycles at a time, apart from cycles that drain a dropped
+       burst
+     - 21 cycles
+   * - The burst count of each frame entry never falls below zero
+     - 21 cycles
+   * - A burst carries words of one frame, that frame is still open, and a
+       frame is done only after all its bursts are answered
+     - 21 cycles
+
+The unbounded task uses property-directed reachability and fails on
+anything but a proof, including its 15-minute limit. The bounded task
+checks every property from reset to a depth of 21 cycles. The properties
+of the bounded rows relate the contents of the job, tag and slot queues to
+each other, and unbounded runs of them did not finish within 20 minutes. The cover task reaches four bursts outstanding, a response taken at
+that limit, a multi-beat burst ending, the last response of a frame entry
+and a frame done after a response.

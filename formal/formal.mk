@@ -4,12 +4,13 @@ FORMAL_DIR := $(BUILD)/formal
 
 .PHONY: formal-dma
 
-# Prove the write DMA's outstanding-burst accounting; anything but a pass fails
+# Prove the write DMA's burst accounting without a bound and check its frame
+# tags to a depth; anything but a pass fails
 formal-dma:
 	@echo "formal-dma: proving outstanding-burst accounting of dpl_dma"
 	@mkdir -p $(FORMAL_DIR)
 	@command -v sby >/dev/null || { echo "formal-dma: sby not found" >&2; exit 1; }
-	@for task in prove cover; do \
+	@for task in prove bmc cover; do \
 	  echo "formal-dma: running task $$task"; \
 	  log=$(CURDIR)/$(FORMAL_DIR)/dma_outstanding_$$task.log; \
 	  (cd formal && sby -f -d $(CURDIR)/$(FORMAL_DIR)/dma_outstanding_$$task dpl_dma_outstanding.sby $$task) \

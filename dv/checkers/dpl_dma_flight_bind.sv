@@ -7,12 +7,15 @@ bind dpl_dma dpl_dma_flight_checker #(
     .MAX_OUTSTANDING(MAX_OUTSTANDING),
     .OUT_W          (OUT_W),
     .TAG_COUNT_W    ($clog2(MAX_OUTSTANDING + 1)),
-    .TAG_W          (2)
+    .TAG_W          (2),
+    .ENTRIES        (ENTRIES),
+    .PEND_W         (PEND_W)
 ) u_flight_checker (
     .aclk         (aclk),
     .aresetn      (aresetn),
     .m_axi_awvalid(m_axi_awvalid),
     .m_axi_awready(m_axi_awready),
+    .m_axi_awlen  (m_axi_awlen),
     .m_axi_wvalid (m_axi_wvalid),
     .m_axi_wready (m_axi_wready),
     .m_axi_wlast  (m_axi_wlast),
@@ -26,5 +29,13 @@ bind dpl_dma dpl_dma_flight_checker #(
     .outstanding  (outstanding_reg),
     .aw_pending   (aw_valid_reg),
     .b_pending    (b_valid_reg),
-    .tag_count    (u_tag_fifo.count)
+    .tag_count    (u_tag_fifo.count),
+    .draining     (u_wr.go && u_wr.head_drop),
+    .entry_pending({entry_pending_reg[1], entry_pending_reg[0]}),
+    .in_entry     (in_ptr_reg),
+    .opened       (opened_count),
+    .answer       (b_fire),
+    .answer_entry (b_tag),
+    .drop         (drop_done_reg),
+    .drop_entry   (drop_tag_reg)
 );
