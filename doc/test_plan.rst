@@ -239,8 +239,10 @@ there are several), and each must be hit.
      - ``m_axi_aw*``, ``m_axi_b*``
    * - ``c_split_4k``
      - 1
-     - a burst of fewer than 16 beats ends on a 4 KB boundary inside a line
-     - ``m_axi_aw*``, plane registers
+     - a burst of fewer than 16 beats ends on a 4 KB boundary, judged from
+       its own ``AWADDR`` and ``AWLEN`` (a line that ends there with a short
+       burst also counts)
+     - ``m_axi_aw*``
    * - ``c_partial_strobes``
      - 1
      - a line's last word with part of its strobes

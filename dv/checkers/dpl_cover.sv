@@ -40,10 +40,6 @@ module dpl_cover (
     input wire [                1:0]         act_dms,
     input wire                               act_half,
     input wire                               act_cal_bypass,
-    input wire [`DPL_SLOTS*`DPL_FMT_W-1:0]   act_plane_fmt,
-    input wire [`DPL_SLOTS*`DPL_ADDR_W-1:0]  act_plane_base,
-    input wire [`DPL_SLOTS*`DPL_STRIDE_W-1:0] act_plane_stride,
-    input wire [`DPL_SLOTS*`DPL_PITCH_W-1:0] act_plane_pitch,
     input wire                               fe_frame_start,
     input wire [                5:0]         fe_err,
     input wire                               space_ok,
@@ -69,7 +65,6 @@ module dpl_cover (
 );
 
   localparam LANES = `DPL_LANES;
-  localparam SLOTS = `DPL_SLOTS;
   localparam BEAT_BYTES = `DPL_BUS_BYTES;
 
   wire aw_fire = m_axi_awvalid && m_axi_awready;
@@ -135,29 +130,11 @@ module dpl_cover (
     end
   end
 
-  // Find whether an address starts a line of an active plane
-  function automatic logic line_start(input logic [`DPL_ADDR_W-1:0] address);
-    logic [`DPL_ADDR_W-1:0] offset;
-    logic [`DPL_ADDR_W-1:0] base;
-    logic [`DPL_ADDR_W-1:0] stride;
-    logic [`DPL_ADDR_W-1:0] pitch;
-    line_start = 1'b0;
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      base = act_plane_base[slot*`DPL_ADDR_W+:`DPL_ADDR_W];
-      stride = `DPL_ADDR_W'(act_plane_stride[slot*`DPL_STRIDE_W+:`DPL_STRIDE_W]);
-      pitch = `DPL_ADDR_W'(act_plane_pitch[slot*`DPL_PITCH_W+:`DPL_PITCH_W]);
-      if (act_plane_fmt[slot*`DPL_FMT_W+:`DPL_FMT_W] != `DPL_FMT_OFF && stride != 0 && pitch != 0
-          && address >= base && address < base + 3 * pitch) begin
-        offset = (address - base) % pitch;
-        if (offset % stride == 0) line_start = 1'b1;
-      end
-    end
-  endfunction
-
-  // Flag a burst cut by a 4 KB boundary inside a line
-  // A short burst that ends on the boundary where no line starts was split by it, because a line's
-  // own last burst ends at the line's last word and lines start on stride multiples.
-  wire split_4k = aw_fire && m_axi_awlen < 8'd15 && aw_end[11:0] == 12'd0 && !line_start(aw_end);
+  // Flag a burst cut by a 4 KB boundary
+  // Judge the cut from the burst's own address and length, because a commit can change the plane
+  // registers while bursts of the previous frame still wait. A line that ends exactly on the
+  // boundary with a short burst is counted too.
+  wire split_4k = aw_fire && m_axi_awlen < 8'd15 && aw_end[11:0] == 12'd0;
 
   // Collect per-lane pixel events
   logic aolp_low;
