@@ -322,8 +322,9 @@ forms in the same file run in every case of the DMA unit testbench
        response is accepted only while a burst is outstanding
      - unbounded
    * - The DMA's outstanding count equals the bursts in flight plus its
-       pending AW and response registers, the tag queue holds one entry for
-       each, and neither is empty when a response is taken
+       pending AW and response registers, the tag queue holds the bursts in
+       flight plus the pending response, and neither is empty when a
+       response is taken
      - unbounded
    * - No W beat is sent unless an accepted AW waits for data, and no more
        bursts have started data than are outstanding
@@ -344,6 +345,7 @@ The unbounded task uses property-directed reachability and fails on
 anything but a proof, including its 15-minute limit. The bounded task
 checks every property from reset to a depth of 21 cycles. The properties
 of the bounded rows relate the contents of the job, tag and slot queues to
-each other, and unbounded runs of them did not finish within 20 minutes. The cover task reaches four bursts outstanding, a response taken at
-that limit, a multi-beat burst ending, the last response of a frame entry
-and a frame done after a response.
+each other, and unbounded runs of them ended undecided after 10 to 20
+minutes each. The cover task reaches four bursts outstanding, a response
+taken at that limit, a multi-beat burst ending, the last response of a
+frame entry and a frame done after a response.
