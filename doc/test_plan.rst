@@ -60,6 +60,10 @@ stands for every case that starts with it.
    * - Table loads into the idle bank while a frame runs
      - ``rgb_tone_swap``, ``cal_reload_last_line``, ``defect_reload_last_line``
      - 
+   * - Table writes after ``COMMIT_TAKEN`` that wait while the older frame
+       drains its y0 rows, with a register read answered meanwhile
+     - ``reload_after_commit_*``, ``cal_bank_swap_one_row``
+     - 
    * - Tile statistics and bank release
      - ``stats_*``
      - ``dpl_sts_tb.cpp``

@@ -138,7 +138,12 @@ struct DplModel::State {
   bool enabled = false;
   Front front = Front::disabled;
   DplRegs next_regs = DplRegs::reset_values();
-  DplTables next_tables;
+  DplTables tables;
+  std::array<uint32_t, DPL_CAL_WORDS - 1> staged{};
+
+  // Set of the newest accepted frame, which steers table writes
+  bool accepted = false;
+  DplRegs newest_regs;
 
   // Open frame
   DplRegs frame_regs;
@@ -186,7 +191,9 @@ void DplModel::State::record(uint32_t code, uint32_t frame) {
 
 void DplModel::State::open_frame() {
   frame_regs = next_regs;
-  frame_tables = next_tables;
+  frame_tables = tables;
+  accepted = true;
+  newest_regs = frame_regs;
   config.load(frame_regs);
   frame_number = (frame_number + 1) & 0xFFFFu;
   opened++;
@@ -262,7 +269,46 @@ void DplModel::set_enable(bool enable) {
 
 void DplModel::set_next_config(const DplRegs& regs, const DplTables& tables) {
   state_->next_regs = regs;
-  state_->next_tables = tables;
+  state_->tables = tables;
+}
+
+void DplModel::set_next_regs(const DplRegs& regs) { state_->next_regs = regs; }
+
+const DplTables& DplModel::tables() const { return state_->tables; }
+
+uint32_t DplModel::table_bank(uint32_t address) const {
+  const State& s = *state_;
+  if (!s.accepted) return 1;
+  uint32_t used = 0;
+  if (address >= DPL_CAL_WIN) used = (s.newest_regs.get(DPL_CAL) & DPL_CAL_BANK) ? 1 : 0;
+  else if (address >= DPL_DEFECT_WIN) used = (s.newest_regs.get(DPL_DPC) & DPL_DPC_BANK) ? 1 : 0;
+  else used = (s.newest_regs.get(DPL_MAP) & DPL_MAP_TONE_BANK) ? 1 : 0;
+  return used ^ 1;
+}
+
+void DplModel::write_table(uint32_t address, uint32_t data) {
+  State& s = *state_;
+  const uint32_t bank = table_bank(address);
+
+  // Stage knot words 0 to 4 and store the whole knot on word 5
+  if (address >= DPL_CAL_WIN && address < DPL_CAL_WIN + 32 * kCalKnots) {
+    const uint32_t offset = address - DPL_CAL_WIN;
+    const uint32_t word = (offset % 32) / 4;
+    if (word < DPL_CAL_WORDS - 1) {
+      s.staged[word] = data;
+    } else if (word == DPL_CAL_WORDS - 1) {
+      std::array<int16_t, 12>& knot = s.tables.cal[bank][offset / 32];
+      for (uint32_t w = 0; w < DPL_CAL_WORDS; ++w) {
+        const uint32_t value = w < DPL_CAL_WORDS - 1 ? s.staged[w] : data;
+        knot[2 * w] = static_cast<int16_t>(value & 0xFFFF);
+        knot[2 * w + 1] = static_cast<int16_t>(value >> 16);
+      }
+    }
+  } else if (address >= DPL_DEFECT_WIN && address < DPL_DEFECT_WIN + 4 * kDefects) {
+    s.tables.defect[bank][(address - DPL_DEFECT_WIN) / 4] = data;
+  } else if (address >= DPL_TONE_WIN && address < DPL_TONE_WIN + 4 * 256) {
+    s.tables.tone[bank][(address - DPL_TONE_WIN) / 4] = static_cast<uint8_t>(data);
+  }
 }
 
 void DplModel::push_beat(const DplInBeat& beat) {

@@ -71,6 +71,13 @@ class DplModel {
 
   // Register set and tables that the next start of frame takes
   void set_next_config(const DplRegs& regs, const DplTables& tables);
+  void set_next_regs(const DplRegs& regs);
+
+  // Table window write, applied when its write response arrives. It goes to the bank
+  // that the newest accepted frame does not use (bank 1 before the first frame).
+  void write_table(uint32_t address, uint32_t data);
+  uint32_t table_bank(uint32_t address) const;
+  const DplTables& tables() const;
 
   // Feed an accepted input beat
   void push_beat(const DplInBeat& beat);

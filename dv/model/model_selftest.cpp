@@ -1784,7 +1784,58 @@ void test_defects() {
 
 }  // namespace
 
+void test_table_banks() {
+  std::printf("table writes and banks\n");
+  DplModel model;
+
+  // Before the first frame every write goes to bank 1
+  expect_equal(model.table_bank(DPL_CAL_WIN), 1, "grid bank before any frame");
+  expect_equal(model.table_bank(DPL_DEFECT_ENTRY(7)), 1, "defect bank before any frame");
+  expect_equal(model.table_bank(DPL_TONE_ENTRY(5)), 1, "tone bank before any frame");
+  model.write_table(DPL_TONE_ENTRY(5), 0x1A7);
+  model.write_table(DPL_DEFECT_ENTRY(7), 0x12345);
+  expect_equal(model.tables().tone[1][5], 0xA7, "tone entry keeps bits 7:0");
+  expect_equal(model.tables().tone[0][5], 0, "tone bank 0 untouched");
+  expect_equal(model.tables().defect[1][7], 0x12345, "defect entry in bank 1");
+
+  // A frame that selects grid bank 1, defect bank 0 and tone bank 1 steers writes to the others
+  Setup setup;
+  DplRegs regs = setup.regs();
+  regs.set(DPL_CAL, regs.get(DPL_CAL) | DPL_CAL_BANK);
+  regs.set(DPL_MAP, regs.get(DPL_MAP) | DPL_MAP_TONE_BANK);
+  model.set_next_regs(regs);
+  model.set_enable(true);
+  model.push_beat(filler(true));
+  expect_equal(model.table_bank(DPL_CAL_WORD(2, 1, 5)), 0, "grid bank while the frame uses bank 1");
+  expect_equal(model.table_bank(DPL_DEFECT_WIN), 1, "defect bank while the frame uses bank 0");
+  expect_equal(model.table_bank(DPL_TONE_WIN), 0, "tone bank while the frame uses bank 1");
+
+  // Words 0 to 4 are staged and word 5 stores the knot
+  for (uint32_t w = 0; w < DPL_CAL_WORDS - 1; w++) model.write_table(DPL_CAL_WORD(2, 1, w), (2 * w + 1) << 16 | (2 * w));
+  expect_equal(model.tables().cal[0][35][0] | model.tables().cal[0][35][9], 0, "staged words store nothing");
+  model.write_table(DPL_CAL_WORD(2, 1, 5), 0xC000u << 16 | 10);
+  expect_equal(model.tables().cal[0][35][9], 9, "coefficient 9 stored with word 5");
+  expect_equal(model.tables().cal[0][35][10], 10, "coefficient 10 of word 5");
+  expect_equal(model.tables().cal[0][35][11], -16384, "coefficient 11 is signed");
+  expect_equal(model.tables().cal[1][35][11], 0, "grid bank 1 untouched");
+
+  // The next frame carries the tables as they stood at its start of frame
+  const uint32_t beats = setup.width / 4;
+  auto finish_frame = [&]() {
+    for (uint32_t b = 1; b < beats; b++) model.push_beat(filler(false, b == beats - 1));
+    push_filler_lines(model, setup.height - 1, beats);
+  };
+  finish_frame();
+  model.push_beat(filler(true));
+  finish_frame();
+  DplFrameOut frame;
+  expect(model.pop_frame(frame) && model.pop_frame(frame), "two frames produced");
+  expect_equal(frame.tables.cal[0][35][10], 10, "second frame sees the stored knot");
+  expect_equal(model.err_bits(), 0, "no geometry error");
+}
+
 int main() {
+  test_table_banks();
   test_malus();
   test_saturation();
   test_roi();

@@ -61,6 +61,11 @@ Bench::Bench(const Options& options, VerilatedContext* context)
   video_.set_hold(true);
   measure_latency_ = options.mem_accept >= 1.0 && options.fault == Fault::none && !options.reset_mid &&
                      !options.disable_mid && !options.err_resp;
+
+  // A table write can wait while the older frame drains its y0 pad rows and flush rows
+  const uint32_t y0 = std::max(options.roi_y, options.roi_change ? options.roi_change_y : 0u);
+  const double drain = (std::min(y0, options.height) + 4.0) * (options.width / 4);
+  write_timeout_ = kControlTimeout + static_cast<uint64_t>(2.0 * drain / options.mem_accept);
 }
 
 Bench::~Bench() { top_->final(); }
@@ -159,6 +164,7 @@ void Bench::tick() {
   fire_.rdata = top.s_axil_rdata;
   fire_.rresp = top.s_axil_rresp;
   fire_.video_ready = top.s_axis_video_tready;
+  fire_.irq = top.irq;
 
   if (!reset_n_) {
     if (reset_cycles_++ > 0 && (top.s_axis_video_tready || top.s_axil_awready || top.s_axil_wready || top.s_axil_arready ||
@@ -217,6 +223,7 @@ void Bench::on_video_beat(const VideoBeat& beat) {
   model_.push_beat(in);
 
   if (!enabled_) return;
+  if (beat.eol && beat.line + 1 == options_.height) frame_end_cycle_ = cycle_ - 1;
   if (beat.sof) {
     ++sof_count_;
     latency_frame_ = sof_count_ & 0xFFFF;
@@ -261,7 +268,7 @@ uint32_t Bench::read(uint32_t address) {
   return fire_.rdata;
 }
 
-void Bench::write(uint32_t address, uint32_t data, uint32_t strobes) {
+void Bench::send_write(uint32_t address, uint32_t data, uint32_t strobes) {
   // Offer address and data in a random order
   uint64_t order = random_.range(0, 2);
   control_.awaddr = address;
@@ -284,16 +291,26 @@ void Bench::write(uint32_t address, uint32_t data, uint32_t strobes) {
     }
     if (address_taken && !data_taken) control_.wvalid = true;
     if (data_taken && !address_taken) control_.awvalid = true;
-    if (++waited > kControlTimeout) throw BenchAbort{"AXI4-Lite write never taken"};
+    if (++waited > write_timeout_) throw BenchAbort{"AXI4-Lite write never taken"};
   }
-  for (waited = 0;;) {
+}
+
+void Bench::write(uint32_t address, uint32_t data, uint32_t strobes) {
+  send_write(address, data, strobes);
+  for (uint32_t waited = 0;;) {
     control_.bready = random_.chance(0.7);
     tick();
     if (fire_.b) break;
-    if (++waited > kControlTimeout) throw BenchAbort{"AXI4-Lite write got no response"};
+    if (++waited > write_timeout_) throw BenchAbort{"AXI4-Lite write got no response"};
   }
   control_.bready = false;
   if (fire_.bresp != 0) fail("write of 0x%05x answered with response %u", address, fire_.bresp);
+}
+
+void Bench::write_table(uint32_t address, uint32_t data) {
+  // The block applies a table write by the time its response arrives
+  write(address, data);
+  model_.write_table(address, data);
 }
 
 void Bench::write_register(uint32_t address, uint32_t data) {
@@ -314,7 +331,6 @@ void Bench::reset_block(uint32_t cycles) {
   pending_.clear();
   accept_cycles_.clear();
   regs_ = DplRegs::reset_values();
-  tables_ = DplTables();
   enabled_ = false;
   sof_count_ = 0;
   last_done_ = 0;
@@ -419,43 +435,52 @@ void Bench::program() {
 }
 
 void Bench::load_defects() {
-  // Load the defect list into the idle bank and turn correction on
+  // Write an earlier list first, so that COUNT can reach past the new entries
   const std::vector<uint32_t>& entries = scene_.defect_entries();
   const std::vector<uint32_t>& earlier = scene_.earlier_entries();
-  uint32_t bank = (regs_.get(DPL_DPC) & DPL_DPC_BANK) ? 0 : 1;
-  if (tables_.defect[bank].size() < std::max(entries.size(), earlier.size()))
-    tables_.defect[bank].resize(std::max(entries.size(), earlier.size()));
-  for (size_t k = 0; k < earlier.size(); ++k) {
-    write(DPL_DEFECT_ENTRY(k), earlier[k]);
-    tables_.defect[bank][k] = earlier[k];
-  }
-  for (size_t k = 0; k < entries.size(); ++k) {
-    write(DPL_DEFECT_ENTRY(k), entries[k]);
-    tables_.defect[bank][k] = entries[k];
-  }
+  for (size_t k = 0; k < earlier.size(); ++k) write_table(DPL_DEFECT_ENTRY(k), earlier[k]);
+  load_defect_list(entries, scene_.defect_count());
+}
+
+void Bench::load_defect_list(const std::vector<uint32_t>& entries, uint32_t count) {
+  // Load the list into the idle bank and turn correction on
+  uint32_t bank = model_.table_bank(DPL_DEFECT_WIN);
+  for (size_t k = 0; k < entries.size(); ++k) write_table(DPL_DEFECT_ENTRY(k), entries[k]);
   write_register(DPL_DPC, (options_.dpc_static ? DPL_DPC_STATIC_EN : 0) |
                               (options_.dpc_dynamic ? DPL_DPC_DYNAMIC_EN : 0) | (bank ? DPL_DPC_BANK : 0) |
-                              scene_.defect_count() << DPL_DPC_COUNT_SHIFT);
+                              count << DPL_DPC_COUNT_SHIFT);
   write_register(DPL_DPC_THRESH, options_.dpc_hot << DPL_DPC_HOT_SHIFT | options_.dpc_cold << DPL_DPC_COLD_SHIFT);
 }
 
-void Bench::load_grid() {
-  // Load a grid near the ideal matrix into the idle bank
+std::vector<Bench::Knot> Bench::draw_grid() {
+  // Draw knots near the ideal matrix, in raster order
   static const int kIdeal[12] = {16384, 0, 16384, 0, 16384, 0, -16384, 0, 0, 16384, 0, -16384};
-  uint32_t bank = (regs_.get(DPL_CAL) & DPL_CAL_BANK) ? 0 : 1;
-  if (tables_.cal[bank].size() < 33u * 33u) tables_.cal[bank].resize(33u * 33u);
-  for (uint32_t ky = 0; ky < options_.cal_knots_y; ++ky)
-    for (uint32_t kx = 0; kx < options_.cal_knots_x; ++kx) {
-      std::array<int16_t, 12> knot{};
-      for (int c = 0; c < 12; ++c)
-        knot[c] = static_cast<int16_t>(kIdeal[c] + static_cast<int>(random_.range(0, 4000)) - 2000);
-      for (uint32_t w = 0; w < DPL_CAL_WORDS; ++w)
-        write(DPL_CAL_WORD(kx, ky, w), static_cast<uint16_t>(knot[2 * w]) |
-                                           static_cast<uint32_t>(static_cast<uint16_t>(knot[2 * w + 1])) << 16);
-      tables_.cal[bank][33 * ky + kx] = knot;
-    }
+  std::vector<Knot> grid(options_.cal_knots_x * options_.cal_knots_y);
+  for (Knot& knot : grid)
+    for (int c = 0; c < 12; ++c)
+      knot[c] = static_cast<int16_t>(kIdeal[c] + static_cast<int>(random_.range(0, 4000)) - 2000);
+  return grid;
+}
+
+void Bench::write_knot(uint32_t index, const Knot& knot, uint32_t first_word, uint32_t last_word) {
+  const uint32_t kx = index % options_.cal_knots_x;
+  const uint32_t ky = index / options_.cal_knots_x;
+  for (uint32_t w = first_word; w <= last_word; ++w)
+    write_table(DPL_CAL_WORD(kx, ky, w), static_cast<uint16_t>(knot[2 * w]) |
+                                             static_cast<uint32_t>(static_cast<uint16_t>(knot[2 * w + 1])) << 16);
+}
+
+void Bench::select_grid(uint32_t bank) {
   write_register(DPL_CAL, options_.cal_knots_x | options_.cal_knots_y << DPL_CAL_KNOTS_Y_SHIFT |
                               options_.cal_spacing << DPL_CAL_SPACING_SHIFT | (bank ? DPL_CAL_BANK : 0));
+}
+
+void Bench::load_grid() {
+  // Load a grid into the idle bank and select it
+  uint32_t bank = model_.table_bank(DPL_CAL_WIN);
+  std::vector<Knot> grid = draw_grid();
+  for (uint32_t k = 0; k < grid.size(); ++k) write_knot(k, grid[k], 0, DPL_CAL_WORDS - 1);
+  select_grid(bank);
 }
 
 bool Bench::quiesce_video() {
@@ -473,7 +498,7 @@ bool Bench::quiesce_video() {
 void Bench::commit() {
   bool held = quiesce_video();
   write(DPL_COMMIT, DPL_COMMIT_GO);
-  model_.set_next_config(regs_, tables_);
+  model_.set_next_regs(regs_);
   ++commits_;
   for (int k = 0; k < 4; ++k) tick();
   video_.set_hold(held);
@@ -497,14 +522,21 @@ bool Bench::uses_rgb() const {
   return false;
 }
 
-void Bench::load_tone_table(uint32_t kind) {
-  // Fill the bank that the active set does not use, then select it
-  uint32_t bank = (regs_.get(DPL_MAP) & DPL_MAP_TONE_BANK) ? 0 : 1;
-  for (uint32_t i = 0; i < 256; ++i) {
-    uint32_t value = kind == 0 ? i : kind == 1 ? 255 - i : static_cast<uint32_t>(random_.range(0, 255));
-    write(DPL_TONE_ENTRY(i), value);
-    tables_.tone[bank][i] = static_cast<uint8_t>(value);
-  }
+std::array<uint8_t, 256> Bench::tone_values(uint32_t kind) {
+  // Ramp, falling ramp or random entries
+  std::array<uint8_t, 256> values{};
+  for (uint32_t i = 0; i < 256; ++i)
+    values[i] = static_cast<uint8_t>(kind == 0 ? i : kind == 1 ? 255 - i : random_.range(0, 255));
+  return values;
+}
+
+void Bench::load_tone_table(uint32_t kind) { load_tone_values(tone_values(kind), 256); }
+
+void Bench::load_tone_values(const std::array<uint8_t, 256>& values, uint32_t skip) {
+  // Fill the idle bank, except an entry already written, then select it
+  uint32_t bank = model_.table_bank(DPL_TONE_WIN);
+  for (uint32_t i = 0; i < 256; ++i)
+    if (i != skip) write_table(DPL_TONE_ENTRY(i), values[i]);
   write_register(DPL_MAP, options_.map_gain | options_.map_shift << DPL_MAP_SHIFT_SHIFT |
                               (bank ? DPL_MAP_TONE_BANK : 0));
 }
@@ -545,11 +577,158 @@ void Bench::change_config() {
   commit();
 }
 
+void Bench::reload_before_commit() {
+  // Load the second table during the first frame and draw the third
+  bool held = quiesce_video();
+  const uint32_t window = options_.reload_table == "cal" ? DPL_CAL_WIN
+                          : options_.reload_table == "tone" ? DPL_TONE_WIN : DPL_DEFECT_WIN;
+  older_bank_ = model_.table_bank(window) ^ 1;
+  if (options_.reload_table == "cal") {
+    load_grid();
+    third_grid_ = draw_grid();
+  } else if (options_.reload_table == "tone") {
+    // Keep the three tables apart: a random second table unless the first is random
+    load_tone_table(options_.tone == 2 ? 0 : 2);
+    third_tone_ = tone_values(options_.tone);
+    for (uint8_t& value : third_tone_) value = static_cast<uint8_t>(255 - value);
+  } else {
+    const std::vector<uint32_t>& entries = scene_.defect_entries();
+    std::vector<uint32_t> second;
+    third_list_.clear();
+    for (size_t k = 0; k < entries.size(); ++k) (k % 2 ? third_list_ : second).push_back(entries[k]);
+    load_defect_list(second, static_cast<uint32_t>(second.size()));
+  }
+
+  // Stage the words of the first knot now, so that the write after COMMIT_TAKEN stores at once
+  if (options_.reload_table == "cal") {
+    uint32_t first = reload_first_address();
+    write_knot((first - DPL_CAL_WIN) / 32, third_grid_[(first - DPL_CAL_WIN) / 32], 0, DPL_CAL_WORDS - 2);
+  }
+  note("second %s table loaded into bank %u during the last line of frame 1", options_.reload_table.c_str(),
+       older_bank_ ^ 1);
+  commit();
+  reload_stage_ = 1;
+  video_.set_hold(held);
+}
+
+uint32_t Bench::reload_first_address() {
+  // Aim the first write at what the last real row of frame 1 uses
+  const uint32_t last_row = options_.height - 1;
+  if (options_.reload_table == "cal") {
+    uint32_t ky = std::min(last_row / options_.cal_spacing, options_.cal_knots_y - 1);
+    return DPL_CAL_WORD(0, ky, DPL_CAL_WORDS - 1);
+  }
+  if (options_.reload_table == "defect") return DPL_DEFECT_ENTRY(0);
+
+  // The tone entry of a pixel in the middle of that row, from the model
+  DplFrameOut frame;
+  while (model_.pop_frame(frame)) pending_.push_back(frame);
+  for (const DplFrameOut& done : pending_) {
+    if (done.number != 1) continue;
+    const DplPixel& pixel = done.pixels[static_cast<size_t>(last_row - options_.roi_y) * done.wout + done.wout / 2];
+    int32_t index = pixel.s0 > 0 ? std::min<int32_t>(255, pixel.s0 >> options_.map_shift) : 0;
+    return DPL_TONE_ENTRY(index);
+  }
+  fail("frame 1 is missing from the model when its tone entry is needed");
+  return DPL_TONE_ENTRY(0);
+}
+
+void Bench::reload_after_commit() {
+  // Write the third table while the older frame still uses its bank
+  reload_stage_ = 2;
+  const uint32_t address = reload_first_address();
+  uint32_t data = 0;
+  if (options_.reload_table == "cal") {
+    const Knot& knot = third_grid_[(address - DPL_CAL_WIN) / 32];
+    data = static_cast<uint16_t>(knot[10]) | static_cast<uint32_t>(static_cast<uint16_t>(knot[11])) << 16;
+  } else if (options_.reload_table == "tone") {
+    data = third_tone_[(address - DPL_TONE_WIN) / 4];
+  } else {
+    data = third_list_[0];
+  }
+  const uint32_t bank = model_.table_bank(address);
+  if (bank != older_bank_) fail("the write after COMMIT_TAKEN goes to bank %u, not to bank %u of frame 1", bank, older_bank_);
+
+  // The crop appends y0 pad rows of W/4 beats after the last input beat, one beat a cycle at most,
+  // so frame 1 can't leave before this cycle
+  const uint64_t earliest = frame_end_cycle_ + static_cast<uint64_t>(options_.roi_y) * (options_.width / 4);
+  note("writing 0x%05x to bank %u, which frame 1 uses until at least cycle %llu", address, bank,
+       static_cast<unsigned long long>(earliest));
+
+  // Send the write, then read VERSION while it waits
+  send_write(address, data, 0xF);
+  const uint64_t taken = cycle_ - 1;
+  control_.arvalid = true;
+  control_.araddr = DPL_VERSION;
+  control_.rready = true;
+  control_.bready = true;
+  bool irq_low = false;
+  uint64_t answered = 0;
+  uint64_t read_answered = 0;
+  uint64_t irq_raised = 0;
+  uint32_t waited = 0;
+  while (answered == 0 || read_answered == 0) {
+    tick();
+    const uint64_t now = cycle_ - 1;
+    if (fire_.b) {
+      answered = now;
+      control_.bready = false;
+      if (fire_.bresp != 0) fail("held write of 0x%05x answered with response %u", address, fire_.bresp);
+    }
+    if (fire_.ar) control_.arvalid = false;
+    if (fire_.r) {
+      read_answered = now;
+      control_.rready = false;
+      if (fire_.rdata != DPL_VERSION_VALUE) fail("VERSION read while a table write waits is 0x%08x", fire_.rdata);
+    }
+    if (!fire_.irq) irq_low = true;
+    else if (irq_low && irq_raised == 0) irq_raised = now;
+    if (++waited > write_timeout_) throw BenchAbort{"table write after COMMIT_TAKEN got no response"};
+  }
+  control_ = ControlPins();
+  model_.write_table(address, data);
+  note("write to bank %u taken at cycle %llu and answered at cycle %llu, the VERSION read at cycle %llu", bank,
+       static_cast<unsigned long long>(taken), static_cast<unsigned long long>(answered),
+       static_cast<unsigned long long>(read_answered));
+
+  if (taken >= earliest)
+    fail("the write was taken at cycle %llu, when frame 1 may have left, so its hold can't be checked",
+         static_cast<unsigned long long>(taken));
+  else if (answered <= earliest)
+    fail("write to bank %u answered at cycle %llu, while frame 1 still used that bank", bank,
+         static_cast<unsigned long long>(answered));
+  else if (read_answered > answered)
+    fail("read issued at cycle %llu while the write waited was answered only at cycle %llu, after the write",
+         static_cast<unsigned long long>(taken), static_cast<unsigned long long>(read_answered));
+  if (irq_raised != 0 && irq_raised < answered && (read(DPL_IRQ_STATUS) & DPL_IRQ_FRAME_DONE))
+    fail("FRAME_DONE of frame 1 raised at cycle %llu, before the held write was answered at cycle %llu",
+         static_cast<unsigned long long>(irq_raised), static_cast<unsigned long long>(answered));
+
+  // Finish the third table with the source held, select it and commit
+  bool held = quiesce_video();
+  if (options_.reload_table == "cal") {
+    for (uint32_t k = 0; k < third_grid_.size(); ++k)
+      if (k != (address - DPL_CAL_WIN) / 32) write_knot(k, third_grid_[k], 0, DPL_CAL_WORDS - 1);
+    select_grid(bank);
+  } else if (options_.reload_table == "tone") {
+    load_tone_values(third_tone_, (address - DPL_TONE_WIN) / 4);
+  } else {
+    std::vector<uint32_t> rest(third_list_.begin() + 1, third_list_.end());
+    for (size_t k = 0; k < rest.size(); ++k) write_table(DPL_DEFECT_ENTRY(k + 1), rest[k]);
+    write_register(DPL_DPC, DPL_DPC_STATIC_EN | (bank ? DPL_DPC_BANK : 0) |
+                                static_cast<uint32_t>(third_list_.size()) << DPL_DPC_COUNT_SHIFT);
+  }
+  note("third %s table loaded into bank %u and committed", options_.reload_table.c_str(), bank);
+  commit();
+  video_.set_hold(held);
+}
+
 void Bench::handle_irq() {
   uint32_t status = read(DPL_IRQ_STATUS);
   if (status == 0) return;
   write(DPL_IRQ_STATUS, status);
   if (status & DPL_IRQ_COMMIT_TAKEN) ++commits_taken_;
+  if ((status & DPL_IRQ_COMMIT_TAKEN) && reload_stage_ == 1) reload_after_commit();
   if (status & DPL_IRQ_FRAME_DONE) on_frame_done();
 }
 
@@ -1284,6 +1463,8 @@ int Bench::run() {
         video_.set_hold(held);
         note("shadow registers written in frame 0 without a commit");
       }
+      if (!options_.reload_table.empty() && reload_stage_ == 0 && busy && frame == 0 && line + 1 == options_.height)
+        reload_before_commit();
       if (options_.commit_last_line && busy && line + 1 == options_.height && frame + 1 < options_.frames &&
           !committed.count(frame)) {
         committed.insert(frame);
@@ -1300,6 +1481,7 @@ int Bench::run() {
     if (options_.disable_mid && !disabled) fail("CTRL.ENABLE was never cleared in mid-frame");
     if (options_.write_no_commit && !shadow_written) fail("the shadow registers were never written without a commit");
     if (options_.commit_last_line && committed.empty()) fail("no commit was written during a last line");
+    if (!options_.reload_table.empty() && reload_stage_ != 2) fail("the table was never written after COMMIT_TAKEN");
   } catch (const BenchAbort& abort) {
     abort_reason = abort.reason;
     ++failures_;

@@ -2,6 +2,7 @@
 
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <deque>
 #include <map>
@@ -74,7 +75,10 @@ class Bench {
     uint32_t rdata = 0;
     uint32_t rresp = 0;
     bool video_ready = false;
+    bool irq = false;
   };
+
+  using Knot = std::array<int16_t, 12>;
 
   // One clock cycle of every model around the block
   void tick();
@@ -83,7 +87,9 @@ class Bench {
   // AXI4-Lite master
   uint32_t read(uint32_t address);
   void write(uint32_t address, uint32_t data, uint32_t strobes = 0xF);
+  void send_write(uint32_t address, uint32_t data, uint32_t strobes);
   void write_register(uint32_t address, uint32_t data);
+  void write_table(uint32_t address, uint32_t data);
 
   // Firmware
   void reset_block(uint32_t cycles);
@@ -98,9 +104,20 @@ class Bench {
   void wait_idle(const char* why);
   bool uses_rgb() const;
   void load_tone_table(uint32_t kind);
+  void load_tone_values(const std::array<uint8_t, 256>& values, uint32_t skip);
+  std::array<uint8_t, 256> tone_values(uint32_t kind);
   void load_defects();
+  void load_defect_list(const std::vector<uint32_t>& entries, uint32_t count);
   void load_grid();
+  std::vector<Knot> draw_grid();
+  void write_knot(uint32_t index, const Knot& knot, uint32_t first_word, uint32_t last_word);
+  void select_grid(uint32_t bank);
   void change_config();
+
+  // Table reload into the bank that the older frame still uses
+  void reload_before_commit();
+  void reload_after_commit();
+  uint32_t reload_first_address();
 
   // Frame checks
   void check_frame(const DplFrameOut& frame);
@@ -131,7 +148,6 @@ class Bench {
   Random random_;
 
   DplRegs regs_;
-  DplTables tables_;
   MemOutputs mem_out_;
   ControlPins control_;
   ControlFire fire_;
@@ -140,6 +156,15 @@ class Bench {
   bool enabled_ = false;
   uint64_t cycle_ = 0;
   uint64_t last_progress_ = 0;
+  uint64_t write_timeout_ = 0;
+
+  // Table reload after a commit
+  uint32_t reload_stage_ = 0;
+  uint32_t older_bank_ = 0;
+  uint64_t frame_end_cycle_ = 0;
+  std::vector<Knot> third_grid_;
+  std::vector<uint32_t> third_list_;
+  std::array<uint8_t, 256> third_tone_{};
 
   // Frames
   std::deque<DplFrameOut> pending_;

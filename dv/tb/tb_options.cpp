@@ -51,6 +51,19 @@ std::string contradiction(const Options& options, const std::vector<std::string>
   auto has = [&](const char* name) { return std::find(given.begin(), given.end(), name) != given.end(); };
   const int events = (options.fault != Fault::none) + options.reset_mid + options.disable_mid +
                      options.commit_last_line + options.write_no_commit;
+  if (!options.reload_table.empty()) {
+    if (events > 0) return "--reload-after-commit makes its own commits; give it without another mid-run event";
+    if (options.frames < 3) return "--reload-after-commit needs --frames 3 or more";
+    if (options.roi_y >= options.height || options.roi_y * (options.width / 4) < 256)
+      return "--reload-after-commit needs y0 * W / 4 of at least 256 cycles and a real row, so that the write "
+             "meets the older frame in the pipeline";
+    if (options.reload_table == "cal" && options.cal_knots_x == 0) return "--reload-after-commit cal needs --cal";
+    if (options.reload_table == "defect" && (options.defects < 2 || options.dpc_dynamic))
+      return "--reload-after-commit defect needs --defects 2 or more and --dpc static";
+    if (options.reload_table == "tone" &&
+        std::find(options.planes.begin(), options.planes.end(), DPL_FMT_RGB) == options.planes.end())
+      return "--reload-after-commit tone needs an rgb plane";
+  }
   if (options.reset_mid && events > 1)
     return "--reset-mid discards the bookkeeping of the other mid-run event; give it alone";
   if (options.err_resp && options.reset_mid) return "--err-resp is forgotten by the memory model at --reset-mid";
@@ -192,7 +205,7 @@ bool parse_options(int argc, char** argv, Options& options) {
     } else if (name == "--defect-list") {
       options.defect_list = value;
       ok = value == "random" || value == "unsorted" || value == "cluster" || value == "beat" || value == "edges" ||
-           value == "rowstart";
+           value == "rowstart" || value == "kept";
     } else if (name == "--defect-count") {
       ok = to_uint(value, options.defect_count) && options.defect_count <= 8191;
     } else if (name == "--dpc") {
@@ -274,6 +287,9 @@ bool parse_options(int argc, char** argv, Options& options) {
       uint32_t cycles = 0;
       ok = to_uint(value, cycles) && cycles > 0;
       options.watchdog = cycles;
+    } else if (name == "--reload-after-commit") {
+      options.reload_table = value;
+      ok = value == "cal" || value == "tone" || value == "defect";
     } else if (name == "--burst-age") {
       ok = to_uint(value, options.burst_age) && options.burst_age <= 255;
     } else {

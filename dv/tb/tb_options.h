@@ -68,6 +68,7 @@ struct Options {
   int dms_ratio = -1;
   int fault_line = -1;
   uint32_t fault_beats = 0;
+  std::string reload_table;
 
   // Set when the command line asks for something the harness can't check
   std::string refusal;

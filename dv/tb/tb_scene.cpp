@@ -151,6 +151,10 @@ Scene::Scene(const Options& options)
       uint32_t x = 4 * static_cast<uint32_t>(random.range(0, width_ / 4 - 1));
       uint32_t y = static_cast<uint32_t>(random.range(0, height_ - 1));
       for (uint32_t lane = 0; lane < 4; ++lane) place(x + lane, y, lane);
+    } else if (pattern == "kept") {
+      uint32_t x = static_cast<uint32_t>(random.range(0, width_ - 1));
+      uint32_t y = static_cast<uint32_t>(random.range(options.roi_y, height_ - 1));
+      place(x, y, k);
     } else if (pattern == "edges") {
       const uint32_t columns[6] = {0, 1, options.roi_x, options.roi_x + 1, width_ - 2, width_ - 1};
       const uint32_t rows[6] = {0, 1, options.roi_y, options.roi_y + 1, height_ - 2, height_ - 1};
@@ -209,7 +213,8 @@ Scene::Scene(const Options& options)
     for (uint32_t position : defect_list_) {
       int x = static_cast<int>(position % width_);
       int y = static_cast<int>(position / width_);
-      if (!marked[position] || options.fault != Fault::none || options.disable_mid) dirty_[position] = 1;
+      if (!marked[position] || options.fault != Fault::none || options.disable_mid || options.reload_table == "defect")
+        dirty_[position] = 1;
       for (int dy = -2; dy <= 2; ++dy)
         for (int dx = -2; dx <= 2; ++dx) {
           int nx = x + dx;
