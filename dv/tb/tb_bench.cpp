@@ -398,6 +398,11 @@ void Bench::configure_planes() {
 void Bench::program() {
   uint32_t id = read(DPL_ID);
   if (id != DPL_ID_VALUE) fail("ID reads 0x%08x", id);
+  uint32_t version = read(DPL_VERSION);
+  if (version != DPL_VERSION_VALUE) fail("VERSION reads 0x%08x, not 0x%08x", version, DPL_VERSION_VALUE);
+  write(DPL_VERSION, ~DPL_VERSION_VALUE);
+  version = read(DPL_VERSION);
+  if (version != DPL_VERSION_VALUE) fail("VERSION reads 0x%08x after a write to it", version);
 
   // Probe an unmapped address, a table window and the byte strobes
   const uint32_t unmapped = 0x0F0;
