@@ -163,3 +163,72 @@ the same way and fixed before the unit landed.
        that a read and a write never meet on one memory
      - ``sts-unit`` half-resolution cases, ``stats_half_odd``,
        ``make formal``
+
+Release 1.0 changes
+-------------------
+
+A code review of the landed block and random runs of its testbench found
+the first four faults below. Their fixes changed how pad beats are admitted,
+how the defect list is walked and how table writes pick a bank, so the
+changed rules of the specification were then given to a reviewer who had
+no part in them, with the requirements. That review worked the cases of the
+first four rows again and found the last three.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W = 3,548 with ROI x0 = 1,590 and memory accepting 10 % of cycles:
+       the crop emits each line's pad tail of x0/4 beats back to back with
+       no space check, and a plane's word FIFO overflows
+     - serious
+     - the geometry checker sends each kept row from the beat that holds
+       pixel x0 and follows it with the pad tail, every beat admitted under
+       the space signal, while the next row's dropped beats are taken
+     - ``flow_fifo_*``, ``flow_x0_sweep_*``, ``flow_pad_*``
+   * - W = 5,328 with ROI (1, 40) and one sorted list for the sensor: the
+       entries above row 40 are walked at four a beat from row 40's first
+       beat, so the defects in that row's first beats are missed
+     - serious
+     - the list is walked over every sensor row, the dropped rows included,
+       with the list settings that the frame takes at its start of frame
+     - ``dpc_roi_row_start_4096``, ``large_roi_back_to_back_defects``
+   * - the statistics tile memories were eight banks of 64 words, so each
+       macro was half used
+     - minor
+     - four banks of 128 words by pairs of tile columns (see above)
+     - ``sts-unit`` ``half_narrow``, ``make formal``
+   * - a grid written after ``COMMIT_TAKEN`` of a frame with y0 > 0 went to
+       the bank that the active set did not use, which was the bank the new
+       frame was about to use, so its calibration was corrupted
+     - serious
+     - a table write goes to the bank that the newest frame does not use,
+       and waits while the older frame in the pipeline still uses it
+     - ``reload_after_commit_*``, ``cal_bank_swap_one_row``
+   * - W = 64 and a sorted list that starts with entries at X ≥ W in row 0:
+       they are taken at the start of row 1 and push the walk past the
+       entry of pixel (0, 1), which the specification said was always
+       corrected
+     - minor
+     - the specification limits the rule to entries inside W×H and tells
+       you to leave the others out
+     - specification text
+   * - a frame that enables fewer planes than the frame still draining: the
+       space rule named only the enabled FIFOs, and read with the new
+       frame's set it would let the older frame's pad rows overflow a FIFO
+     - minor
+     - the space signal already counts every FIFO; the specification now
+       says so
+     - ``flow_pad_y0_rows_x0``, the FIFO overflow assertion
+   * - pairs of tile columns are safe only because a segment is written back
+       when the next segment's first beat reaches the add stage; a fixed
+       write-back delay after a segment's last beat would let the next
+       column's read meet it
+     - minor
+     - none in the design; the reason is stated at the memories in the RTL
+       so that a retiming keeps it
+     - ``make formal`` (statistics forwarding proof, any input gaps)

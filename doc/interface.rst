@@ -294,9 +294,12 @@ entry with a key above K + 3 stops the walk for this beat and is looked at
 again at the next beat. A mark on a pixel that the crop drops (a row above
 y0 or a column left of x0) has no effect.
 
-A sorted list with one entry per pixel marks every one of its positions,
-because one beat holds at most four pixels, so every listed pixel in the
-real area is corrected whatever the ROI origin. The rules above give the
+A sorted list with one entry per pixel, whose entries all have X < W and
+Y < H, marks every one of its positions, because one beat holds at most four
+pixels, so every listed pixel in the real area is corrected whatever the ROI
+origin. Leave out entries with X ≥ W when the frame is narrower than the
+sensor list, because they are taken at the start of the next row and can
+push the walk past that row's first listed pixels. The rules above give the
 outcome of every other list:
 
 .. list-table::
@@ -723,9 +726,10 @@ first y0 lines, and the beats of line y0 before the one that holds pixel
 x0).
 
 Every beat that enters the pipeline, from the input or padded, is admitted
-only while every enabled plane FIFO has room for all the beats that can
-still be in flight, so ``s_axis_video_tready`` is also low while memory
-keeps the FIFOs near full. The crop appends ⌈x0/4⌉ pad beats to each kept
+only while every plane FIFO has room for all the beats that can still be in
+flight. This counts the FIFOs of planes that the frame does not enable,
+because they can still hold the previous frame's words. So
+``s_axis_video_tready`` is also low while memory keeps the FIFOs near full. The crop appends ⌈x0/4⌉ pad beats to each kept
 line. They enter the pipeline one a cycle while the next line's dropped
 beats are taken, and the next line's first kept beat waits for them. When x0
 is not a multiple of 4 and lines come back to back, a line therefore takes

@@ -218,7 +218,10 @@ module dpl_sts (
   // banks in each. Pairs rather than single columns keep the read apart from
   // the write-back two or three segments behind it also at half resolution,
   // where lines of 8 to 15 beats step the column by one or two and single
-  // columns modulo 4 would meet. Requests are held off in reset, when the
+  // columns modulo 4 would meet. Pairs are safe only because a segment is
+  // written back when the next segment's first beat reaches the add stage.
+  // A fixed delay after the segment's last beat would let the next column's
+  // read meet it in the same memory. Requests are held off in reset, when the
   // pipeline flops are not yet known.
   wire [BANKS*WORD_W-1:0] mem_data;
   reg  [      BANK_W-1:0] acc_sel_reg;
