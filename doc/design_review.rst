@@ -223,7 +223,8 @@ first four rows again and found the last three.
      - minor
      - the space signal already counts every FIFO; the specification now
        says so
-     - ``flow_pad_y0_rows_x0``, the FIFO overflow assertion
+     - the FIFO overflow assertion in every case; no case yet changes the
+       planes while an older frame drains under slow memory
    * - pairs of tile columns are safe only because a segment is written back
        when the next segment's first beat reaches the add stage; a fixed
        write-back delay after a segment's last beat would let the next
