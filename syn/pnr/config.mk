@@ -1,0 +1,43 @@
+# Layout settings for ASAP7
+
+PNR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+export DPL_PNR_DIR := $(PNR_ROOT)/syn/pnr
+
+# Design and netlist
+export PLATFORM = asap7
+export DESIGN_NAME ?= dpl_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+export SYNTH_NETLIST_FILES ?= $(PNR_ROOT)/build/pnr/netlist/dpl_top.v
+export SDC_FILE = $(PNR_ROOT)/syn/dpl_top.sdc
+
+# Memory macros of the RAM wrapper, one per simulation model
+MACROS := $(basename $(notdir $(shell cat $(PNR_ROOT)/syn/models.f)))
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow and fast corners, both timed in every step
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export MACRO_PLACE_HALO = 2 2
+export PLACE_DENSITY ?= 0.60
+
+# Timing repair
+# Hold is padded 10 ps past zero because the final extraction sees more
+# coupling than the global-route estimate that the repair works on.
+export HOLD_SLACK_MARGIN ?= 10
+export SETUP_SLACK_MARGIN ?= 0
+export TNS_END_PERCENT = 100
+
+# Per-corner timing after global and detailed routing
+export POST_GLOBAL_ROUTE_TCL = $(DPL_PNR_DIR)/global_route_hook.tcl
+export POST_FINAL_REPORT_TCL = $(DPL_PNR_DIR)/final_report_hook.tcl
+
+export NUM_CORES ?= 4
