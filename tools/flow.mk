@@ -24,3 +24,5 @@ synth:
 	  || { tail -30 $(SYN_OUT)/synth.log; exit 1; }
 	@echo "synth: reports in $(SYN_OUT)"
 	sh tools/synth_summary.sh $(SYN_OUT)
+
+include tools/pnr.mk

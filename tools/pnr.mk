@@ -1,0 +1,41 @@
+# Layout: gatesyn's netlist placed and routed by laypnr under the OpenROAD flow scripts
+
+PNR_DESIGN ?= dpl_top
+PNR_OUT ?= $(BUILD)/pnr/$(PNR_DESIGN)
+PNR_WORK = $(CURDIR)/$(PNR_OUT)
+PNR_RESULTS = $(PNR_WORK)/results/asap7/$(PNR_DESIGN)/base
+PNR_ROUTER ?= $(shell command -v laypnr)
+
+# The netlist and constraints are copied in place of the flow's own
+# synthesis, and -o keeps make from redoing that step.
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+  WORK_HOME=$(PNR_WORK) \
+  DESIGN_NAME=$(PNR_DESIGN) \
+  OPENROAD_EXE=$(PNR_ROUTER) \
+  SYNTH_NETLIST_FILES=$(CURDIR)/$(SYN_OUT)/dpl_top.v \
+  -o $(PNR_RESULTS)/1_2_yosys.v \
+  -o $(PNR_RESULTS)/1_2_yosys.sdc
+
+.PHONY: pnr pnr-flow pnr-report
+
+# Run the steps in order, also under make -j
+pnr:
+	$(MAKE) --no-print-directory synth
+	$(MAKE) --no-print-directory pnr-flow
+	$(MAKE) --no-print-directory pnr-report
+
+pnr-flow:
+	@test -d "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME does not name the OpenROAD flow scripts"; exit 1; }
+	@test -x "$(PNR_ROUTER)" || { echo "pnr: laypnr is not on PATH"; exit 1; }
+	@test -s $(SYN_OUT)/dpl_top.v || { echo "pnr: no netlist in $(SYN_OUT)"; exit 1; }
+	@echo "pnr: placing and routing $(PNR_DESIGN) in $(PNR_OUT)"
+	rm -rf $(PNR_WORK)
+	mkdir -p $(PNR_RESULTS)
+	cp $(SYN_OUT)/dpl_top.v $(PNR_RESULTS)/1_2_yosys.v
+	cp syn/dpl_top.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+	$(PNR_FLOW) finish > $(PNR_WORK)/flow.log 2>&1 \
+	  || { tail -40 $(PNR_WORK)/flow.log; echo "pnr: the flow failed, log in $(PNR_OUT)/flow.log"; exit 1; }
+
+pnr-report:
+	python3 scripts/pnr_report.py $(PNR_WORK) $(PNR_DESIGN)
