@@ -66,13 +66,17 @@ def read_unrouted(path):
     return int(match.group(1)), int(match.group(2))
 
 
-def read_drc(path):
-    """Count the violations that the router listed; an empty list is zero."""
+def read_drc(path, metrics_path):
+    """Count the router's violations, which its list and metric must agree on."""
     text = read_text(path)
-    count = len(re.findall(r"^\s*violation type:", text, re.M | re.I))
-    if count == 0 and text.strip():
+    listed = len(re.findall(r"^\s*violation type:", text, re.M | re.I))
+    if listed == 0 and text.strip():
         raise ReportError(f"{path}: holds text but no violation entries")
-    return count
+    counted = read_metrics(metrics_path, ("detailedroute__route__drc_errors",))
+    if counted["detailedroute__route__drc_errors"] != listed:
+        raise ReportError(f"{path}: {listed} violations listed, "
+                          f"{counted['detailedroute__route__drc_errors']:.0f} in {metrics_path}")
+    return listed
 
 
 def read_ports(netlist_path, sdc_path, design):
@@ -133,7 +137,7 @@ def main():
             "finish__design__instance__utilization"))
         summary, worst, units = read_corners(reports / "6_final_corners.rpt")
         nets, unrouted = read_unrouted(reports / "6_final_routing.rpt")
-        drc = read_drc(reports / "5_route_drc.rpt")
+        drc = read_drc(reports / "5_route_drc.rpt", logs / "5_2_route.json")
         port_count, unconstrained = read_ports(results / "6_final.v", results / "6_final.sdc", design)
     except ReportError as error:
         print(f"pnr-report: FAIL, {error}")
@@ -141,7 +145,7 @@ def main():
 
     failures = []
     rows = [
-        ("cells", f"{metrics['finish__design__instance__count']:.0f}", ""),
+        ("instances, fill included", f"{metrics['finish__design__instance__count']:.0f}", ""),
         ("area (um2)", f"{metrics['finish__design__instance__area']:.0f}", ""),
         ("utilization", f"{100 * metrics['finish__design__instance__utilization']:.1f} %", ""),
         ("signal nets", f"{nets}", ""),
