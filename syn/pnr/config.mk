@@ -30,9 +30,10 @@ export MACRO_PLACE_HALO = 2 2
 export PLACE_DENSITY ?= 0.60
 
 # Timing repair
-# Hold is padded 10 ps past zero because the final extraction sees more
-# coupling than the global-route estimate that the repair works on.
-export HOLD_SLACK_MARGIN ?= 10
+# Hold is padded 25 ps past zero because the final extraction sees more
+# than the global-route estimate that the repair works on. A 10 ps pad left
+# a port path of dpl_reg 4 ps short of hold at the slow corner.
+export HOLD_SLACK_MARGIN ?= 25
 export SETUP_SLACK_MARGIN ?= 0
 export TNS_END_PERCENT = 100
 
