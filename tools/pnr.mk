@@ -7,12 +7,14 @@ PNR_RESULTS = $(PNR_WORK)/results/asap7/$(PNR_DESIGN)/base
 PNR_ROUTER ?= $(shell command -v laypnr)
 
 # The netlist and constraints are copied in place of the flow's own
-# synthesis, and -o keeps make from redoing that step.
+# synthesis, and -o keeps make from redoing that step. The hook after
+# reading the netlist has the port delays' virtual clock follow the tree.
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
   WORK_HOME=$(PNR_WORK) \
   DESIGN_NAME=$(PNR_DESIGN) \
   OPENROAD_EXE=$(PNR_ROUTER) \
+  POST_SYNTH_TCL=$(CURDIR)/tools/pnr_ports.tcl \
   SYNTH_NETLIST_FILES=$(CURDIR)/$(SYN_OUT)/dpl_top.v \
   -o $(PNR_RESULTS)/1_2_yosys.v \
   -o $(PNR_RESULTS)/1_2_yosys.sdc
