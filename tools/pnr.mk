@@ -8,13 +8,15 @@ PNR_ROUTER ?= $(shell command -v laypnr)
 
 # The netlist and constraints are copied in place of the flow's own
 # synthesis, and -o keeps make from redoing that step. The hook after
-# reading the netlist has the port delays' virtual clock follow the tree.
+# reading the netlist has the port delays' virtual clock follow the tree, and
+# the one before global routing fixes its latency at the tree's soonest arrival.
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
   WORK_HOME=$(PNR_WORK) \
   DESIGN_NAME=$(PNR_DESIGN) \
   OPENROAD_EXE=$(PNR_ROUTER) \
   POST_SYNTH_TCL=$(CURDIR)/tools/pnr_ports.tcl \
+  PRE_GLOBAL_ROUTE_TCL=$(CURDIR)/tools/pnr_port_latency.tcl \
   SYNTH_NETLIST_FILES=$(CURDIR)/$(SYN_OUT)/dpl_top.v \
   -o $(PNR_RESULTS)/1_2_yosys.v \
   -o $(PNR_RESULTS)/1_2_yosys.sdc

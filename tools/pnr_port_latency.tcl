@@ -1,0 +1,35 @@
+# Port clock latency
+# Stop following the tree and give the port clock one source latency, half
+# way between the tree's soonest arrival (fast corner) and its latest (slow
+# corner). Left as early and late values, that spread counted as skew on
+# every path between two ports, and the slow corner's arrival was held
+# against the outputs at the fast corner. One value must serve both corners,
+# so repair pads the inputs for hold at the slow corner and the outputs at
+# the fast one, each by about half the spread.
+align_virtual_clocks -stop
+
+set sdc_copy $::env(OBJECTS_DIR)/port_latency.sdc
+write_sdc $sdc_copy
+set handle [open $sdc_copy]
+set sdc_text [read $handle]
+close $handle
+
+foreach clock [all_clocks] {
+  if {[get_property $clock is_virtual] != 1} {
+    continue
+  }
+  set name [get_full_name $clock]
+  set pattern "set_clock_latency -source -(early|late) (\[-0-9.\]+) \\\[get_clocks \\{$name\\}\\\]"
+  set latency [dict create]
+  foreach {line edge value} [regexp -all -inline $pattern $sdc_text] {
+    dict set latency $edge $value
+  }
+  if {![dict exists $latency early] || ![dict exists $latency late]} {
+    error "no early and late source latency of $name in $sdc_copy"
+  }
+  set early [dict get $latency early]
+  set late [dict get $latency late]
+  set middle [format %.4f [expr {0.5 * ($early + $late)}]]
+  set_clock_latency -source $middle $clock
+  puts "Port clock $name: source latency $middle, between $early and $late"
+}
