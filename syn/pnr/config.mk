@@ -12,9 +12,24 @@ export SDC_FILE = $(PNR_ROOT)/syn/dpl_top.sdc
 
 # Memory macros of the RAM wrapper, one per simulation model
 MACROS := $(basename $(notdir $(shell cat $(PNR_ROOT)/syn/models.f)))
-export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(MACRO_LEF_DIR)/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
+
+# Copy the macro abstracts into the work folder, the register files with M4
+# obstructed across the whole macro as in the other memories. Their own
+# obstruction leaves a 0.1 um strip at each edge, where the router's pin
+# access came within spacing of the power stripes' ends (2,748 violations at
+# the DMA's register files).
+MACRO_LEF_DIR := $(or $(WORK_HOME),$(CURDIR))/macro_lef
+MACRO_LEF_SOURCE := $(FLOW_HOME)/platforms/$(PLATFORM)/lef
+$(shell mkdir -p $(MACRO_LEF_DIR))
+$(foreach macro,$(MACROS),$(shell test -s $(MACRO_LEF_DIR)/$(macro).lef \
+  || sed 's/RECT 0.1 0 8.260 /RECT 0 0 8.360 /' $(MACRO_LEF_SOURCE)/$(macro).lef \
+  > $(MACRO_LEF_DIR)/$(macro).lef))
+ifneq ($(words $(shell grep -l 'RECT 0.1 0 ' $(MACRO_LEF_DIR)/*.lef)),0)
+  $(error the register-file abstracts in $(MACRO_LEF_DIR) still have the narrow obstruction)
+endif
 
 # Slow and fast corners, both timed in every step
 export CORNER = WC
