@@ -67,16 +67,16 @@ def read_unrouted(path):
 
 
 def read_drc(path, metrics_path):
-    """Count the router's violations, which its list and metric must agree on."""
+    """Count the router's violations; its list may hold a sample of them."""
     text = read_text(path)
     listed = len(re.findall(r"^\s*violation type:", text, re.M | re.I))
     if listed == 0 and text.strip():
         raise ReportError(f"{path}: holds text but no violation entries")
-    counted = read_metrics(metrics_path, ("detailedroute__route__drc_errors",))
-    if counted["detailedroute__route__drc_errors"] != listed:
-        raise ReportError(f"{path}: {listed} violations listed, "
-                          f"{counted['detailedroute__route__drc_errors']:.0f} in {metrics_path}")
-    return listed
+    counted = int(read_metrics(metrics_path, ("detailedroute__route__drc_errors",))[
+        "detailedroute__route__drc_errors"])
+    if (counted == 0) != (listed == 0) or listed > counted:
+        raise ReportError(f"{path}: {listed} violations listed, {counted} in {metrics_path}")
+    return counted
 
 
 def read_ports(netlist_path, sdc_path, design):
