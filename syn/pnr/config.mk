@@ -7,7 +7,7 @@ export DPL_PNR_DIR := $(PNR_ROOT)/syn/pnr
 export PLATFORM = asap7
 export DESIGN_NAME ?= dpl_top
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
-export SYNTH_NETLIST_FILES ?= $(PNR_ROOT)/build/pnr/netlist/dpl_top.v
+export SYNTH_NETLIST_FILES ?= $(PNR_ROOT)/build/syn/dpl_top.v
 export SDC_FILE = $(PNR_ROOT)/syn/dpl_top.sdc
 
 # Memory macros of the RAM wrapper, one per simulation model
