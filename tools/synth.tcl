@@ -1,18 +1,24 @@
 # Synthesis of dpl_top for ASAP7 at the slow corner
-# Words: repository root, output folder
+# Words: repository root, output folder, and "reference" to write only the
+# equivalence reference of the current RTL
 
 set root [lindex $argv 0]
 set out [lindex $argv 1]
+set mode [lindex $argv 2]
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 
 # Read the slow-corner cells, then the memory macros
+set libraries {}
 foreach group {AO INVBUF OA SIMPLE} {
-  read_liberty [glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib.gz]
+  lappend libraries [glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib.gz]
 }
-read_liberty $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+lappend libraries $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 foreach macro {fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_256x32
                fakeram7_128x64 fakeregfile_64x64 fakeregfile_128x64} {
-  read_liberty $lib_dir/$macro.lib
+  lappend libraries $lib_dir/$macro.lib
+}
+foreach library $libraries {
+  read_liberty $library
 }
 
 # Read the design from its file list
@@ -39,9 +45,19 @@ read_rtl -top dpl_top -include $root/rtl -define DPL_ASAP7_MACROS {*}$sources
 set_keep_hierarchy dpl_reg dpl_fe dpl_dms dpl_cal dpl_pol dpl_map dpl_sts dpl_dma
 read_sdc $root/syn/dpl_top.sdc
 
+# Write the reference and the libraries it needs, then stop
+if {$mode eq "reference"} {
+  write_reference -findings $out/ref_findings.txt $out/ref.v
+  set handle [open $out/liberty.txt w]
+  puts $handle [join $libraries "\n"]
+  close $handle
+  exit
+}
 
 set_thread_count 8
-synthesize
+
+# Keep the inner stages as hints for the equivalence checker
+synthesize -stages $out/stages
 
 # Write the netlist and reports
 write_netlist $out/dpl_top.v
