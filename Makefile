@@ -16,6 +16,7 @@ include dv/unit/sts.mk
 include dv/unit/sram.mk
 include dv/quality/quality.mk
 include formal/formal.mk
+include tools/gl.mk
 
 .PHONY: all lint elab test harness synth coverage formal mutants clean
 
