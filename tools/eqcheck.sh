@@ -63,6 +63,8 @@ mode: replace
 golden_x: free
 coarse_cells: true
 clock: ['aclk']
+reset: {aresetn: 0}
+reset_cycles: 1
 $hint_line
 budget_wall_s: $budget
 report_json: 'report.json'
