@@ -85,9 +85,9 @@ Reset and enable
 ----------------
 
 ``aresetn`` resets every register, counter, queue and pointer of the block.
-While it is low, ``s_axis_video_tready``, ``s_axil_awready``,
-``s_axil_wready`` and ``s_axil_arready`` are low, so no port accepts a
-transfer. From the first rising edge of ``aclk`` with ``aresetn`` low,
+While it is low, ``s_axis_video_tready``, ``m_axi_bready``,
+``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low, so no
+port accepts a transfer. Out of reset ``m_axi_bready`` is always high. From the first rising edge of ``aclk`` with ``aresetn`` low,
 ``s_axil_bvalid``, ``s_axil_rvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``
 and ``irq`` are low too (they come from registers). In the first cycle after ``aresetn`` rises, every port can take a
 transfer, and a register access in that cycle sees the reset values.

@@ -515,8 +515,8 @@ module dpl_dma #(
 
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Response channel
-  assign m_axi_bready = 1'b1;
+  // Response channel, refused only in reset
+  assign m_axi_bready = aresetn;
   // Register the response first, which bready high allows, to keep the
   // port's input delay off the frame counters
   always @(posedge aclk) begin

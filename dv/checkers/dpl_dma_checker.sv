@@ -158,8 +158,8 @@ module dpl_dma_checker #(
   else $error("%m: response with no burst outstanding");
 
   assert_bready :
-  assert property (m_axi_bready)
-  else $error("%m: bready low");
+  assert property (disable iff (1'b0) m_axi_bready == aresetn)
+  else $error("%m: bready %0b with aresetn %0b", m_axi_bready, aresetn);
 
   // Tag queue against the bus
   assert_tag_queue :

@@ -83,7 +83,7 @@ module dpl_gl_reset_tb;
   };
 
   // Readies low for the whole reset
-  wire [3:0] reset_readies = {s_axis_video_tready, s_axil_awready, s_axil_wready, s_axil_arready};
+  wire [4:0] reset_readies = {s_axis_video_tready, m_axi_bready, s_axil_awready, s_axil_wready, s_axil_arready};
 
   // Outputs low from the first edge in reset
   wire [4:0] reset_registers = {s_axil_bvalid, s_axil_rvalid, m_axi_awvalid, m_axi_wvalid, irq};
@@ -164,13 +164,13 @@ module dpl_gl_reset_tb;
 
     // Check the readies before the first edge
     #0.5;
-    if (reset_readies !== 4'b0000) fail("a ready is not low before the first edge in reset");
+    if (reset_readies !== 5'b00000) fail("a ready is not low before the first edge in reset");
 
     // Check reset values on every falling edge of the reset
     $display("gl-reset: holding aresetn low for %0d cycles from unknown state", RESET_CYCLES);
     for (cycle = 0; cycle < RESET_CYCLES; cycle = cycle + 1) begin
       @(negedge aclk);
-      if (reset_readies !== 4'b0000) fail("a ready is not low in reset");
+      if (reset_readies !== 5'b00000) fail("a ready is not low in reset");
       if (reset_registers !== 5'b00000) fail("a valid or irq is not low after an edge in reset");
       if ($isunknown(control)) fail("a control output is unknown in reset");
     end
