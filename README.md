@@ -1,4 +1,4 @@
-# Dipolog-ISP
+# Dipolog-ISP 1.0
 
 Dipolog-ISP is a polarization image signal processor for sensors with a 2×2
 micropolarizer mosaic. It takes four pixels a clock of RAW8, RAW10 or RAW12
@@ -16,8 +16,9 @@ AXI4 write master. Firmware controls it over AXI4-Lite.
  s_axil ◄──► dpl_reg: shadow and active registers, table windows, statistics read-out, irq
 ```
 
-The specification is [doc/interface.rst](doc/interface.rst). The register
-header for software is [sw/dpl_regs.h](sw/dpl_regs.h).
+This is release 1.0 (`VERSION` reads 0x00010000). The specification is
+[doc/interface.rst](doc/interface.rst). The register header for software is
+[sw/dpl_regs.h](sw/dpl_regs.h).
 
 ## Features
 
@@ -33,7 +34,8 @@ header for software is [sw/dpl_regs.h](sw/dpl_regs.h).
   uses a pad pixel.
 - Saturation clamp, black level per orientation and alignment to 12 bits.
 - Static defect correction from a list of up to 4,096 sorted sensor
-  coordinates in two banks, matched four a beat, and dynamic hot and cold
+  coordinates in two banks, walked four a beat over every sensor row, so
+  one list for the sensor serves any ROI origin, and dynamic hot and cold
   detection, both replacing the pixel with the median of its eight
   same-orientation neighbours.
 - Three demosaic modes: the bilinear kernel of the Stokes imaging pipeline
@@ -54,29 +56,39 @@ header for software is [sw/dpl_regs.h](sw/dpl_regs.h).
   that never cross 4 KB, oldest-first arbitration, up to 16 bursts
   outstanding, a ring of three frame buffers and frame abort on an error
   response.
+- Flow control on every beat that enters the pipeline, input or pad, so no
+  plane FIFO overflows whatever the ROI and the memory's pace.
 - AXI4-Lite registers with a shadow set committed at the start of a frame,
-  table windows that write the bank not in use, and a level interrupt.
+  table windows that write a bank no frame in the pipeline uses (a write
+  waits while a draining frame still uses it), a version register and a
+  level interrupt.
 
 ## Build and test
 
-You need Verilator, slang, Python 3 with NumPy and SciPy, a C++17 compiler,
-and the team's simulator and synthesis tool, which `tools/` names with their
-versions and commands.
+You need Verilator, slang, SymbiYosys with Yosys, Python 3 with NumPy and
+SciPy, a C++17 compiler, the OpenROAD flow scripts for ASAP7, and the team's
+simulator, synthesis tool, router and equivalence checker, which `tools/`
+names with their versions and commands.
 
 | Command | What it does |
 | --- | --- |
-| `make test SEED=7` | builds the testbench with the simulator and runs the suite of `dv/tests/suite.txt` |
+| `make test SEED=7` | model checks, unit testbenches, the model's transpose check, a fixed draw of 48 random configurations and the suite of `dv/tests/suite.txt` |
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | the synthesis tool's elaboration check for latches, loops and bad drivers |
-| `make synth` | synthesis of the full design for ASAP7 at the slow corner |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points, with Verilator |
-| `make formal` | the bounded proofs of the DMA's outstanding bursts and the statistics forwarding |
+| `make formal` | the proofs of the DMA's burst accounting and the statistics forwarding |
 | `make mutants` | runs the 30 rows of the mutant table `dv/mutants/table.csv` |
+| `make random N=200 RSEED=1` | draws N configurations over the testbench's whole option space and runs them |
+| `make dms-quality` | RMS error of bilinear and edge demosaic against the true Stokes values on synthetic scenes |
+| `make pol-study` | the fixed-point study of the polarization datapath |
+| `make synth` | synthesis of the full design for ASAP7 at the slow corner |
+| `make pnr` | synthesis, then placement and routing of the whole block at both corners, and the report check |
+| `make gl-test`, `make gl-reset` | the synthesized netlist in the simulator: one top-level test, and reset from unknown state |
+| `make eqcheck` | equivalence of a synthesized or routed netlist (`EQ_NETLIST=`) with the RTL |
 
-`make test` runs the reference model's self-test and its NumPy checks, the
-RAM wrapper, demosaic, polarization, DMA and statistics unit testbenches,
-and the top-level suite of `dv/tests/suite.txt`. `.ci/run` installs the
-Python packages and runs `make lint test elab coverage formal mutants`.
+`.ci/run` installs the Python packages and runs
+`make lint test elab coverage formal mutants`. The release steps (`make
+synth`, `pnr`, `gl-test`, `gl-reset` and `eqcheck`) run outside it.
 `tools/README.rst` names the tools that run each step.
 
 The testbench binary takes the scene and configuration on its command line,
@@ -92,10 +104,10 @@ obj_dir/Vdpl_tb --scene malus --w 5328 --h 64 --bits 12 --mosaic 90,45,135,0 --d
 | --- | --- |
 | `rtl/` | the RTL, one module per file, with `.f` file lists (`rtl/dpl_top.f` is the whole block) |
 | `dv/` | testbench top, C++ harness, reference model, bound checkers, unit testbenches and the test suite |
-| `doc/` | specification, design review and fixed-point study |
-| `syn/` | timing constraints and memory macro models |
+| `doc/` | specification, design review, test plan, fixed-point study and release sign-off |
+| `syn/` | timing constraints, layout settings and memory macro models |
 | `sw/` | register header |
-| `scripts/` | lint, table generators and the mutant script |
+| `scripts/` | lint, table generators, the mutant script and the layout report reader |
 | `tools/` | everything that names the team's own tools |
 
 ## Measured results
@@ -105,88 +117,175 @@ default seed. The targets are those of the requirements.
 
 | Result | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| input accepted, s0 + DoLP8 + AoLP8, memory accepting 60 %, one 5,328 × 64 frame | ≥ 99 % | 100.00 % in bilinear, edge and superpixel (`throughput_*`, `req_malus_5328`) | `make test` |
+| input accepted, s0 + DoLP8 + AoLP8, memory accepting 60 %, one 5,328 × 64 frame, responses of 1 to 40 cycles | ≥ 99 % | 100.00 % in bilinear, edge and superpixel (`throughput_*`) | `make test` |
+| the same with every response at 200 cycles, and spread over 150 to 250 cycles | ≥ 99 % | 100.00 % in all three modes (`throughput_resp200_*`, `throughput_resp150_250_*`) | `make test` |
 | latency, bilinear and superpixel, full and 75 % pace, full and half resolution | ≤ 3 line periods + 256 cycles | at most 2.93 line periods + 256 (`latency_bilinear_100` at W = 5,328) | `make test` |
-| latency, edge mode | ≤ 4 line periods + 256 cycles | 3.64 line periods + 256 (`latency_edge_100`) | `make test` |
-| latency, five planes at half resolution | ≤ 3 line periods + 256 cycles | 2.69 line periods + 256 (`latency_five_planes_half`) | `make test` |
+| latency, edge mode | ≤ 4 line periods + 256 cycles | 3.65 line periods + 256 (`latency_edge_100`) | `make test` |
+| latency, five planes at half resolution | ≤ 3 line periods + 256 cycles | 2.70 line periods + 256 (`latency_five_planes_half`) | `make test` |
 | worst DoLP16 error inside the accuracy bounds, 8, 10 and 12 bits | ≤ 32 codes (2⁻¹¹) | 4.80, 5.00 and 4.88 codes; 7.23 over every s0 mantissa | `make pol-study` |
 | worst AoLP16 error inside the accuracy bounds, 8, 10 and 12 bits | ≤ 0.05° | 0.0034°, 0.0036° and 0.0036° | `make pol-study` |
 | polarization RTL against the study's fixed-point model | bit-exact | bit-exact on 200,000 vectors a seed | `make pol-unit` |
-| RTL line coverage (Verilator points, after the listed exclusions) | ≥ 90 % | 99.9 % (89.6 % without the exclusions) | `make coverage` |
-| RTL branch coverage | ≥ 90 % | 99.5 % | `make coverage` |
+| RTL line coverage (Verilator points, after the listed exclusions) | ≥ 90 % | 99.9 % (90.2 % without the exclusions) | `make coverage` |
+| RTL branch coverage | ≥ 90 % | 99.5 % (99.3 % without the exclusions) | `make coverage` |
 | test plan cover points | all hit | 66 of 66 | `make coverage` |
-| mutants killed or waived | 30 of 30, at most 2 waived | see the known issues | `make mutants` |
+| mutants killed or waived | 30 of 30, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived (rows 8 and 26) | `make mutants` |
 
 `doc/pol_study.rst` describes the accuracy sweep. The top-level suite also
 checks every DoLP and AoLP value against the reference model within the
 specification's bounds.
 
+### Demosaic quality
+
+`make dms-quality` demosaics 128 × 128 synthetic scenes with the reference
+model, which is bit-exact to the RTL through calibration, and gives the RMS
+error against the true values over the pixels whose window crosses an edge
+(every pixel of the ramp), without noise. An "s0" edge steps brightness
+alone, and an "all" edge also steps DoLP and AoLP.
+
+| Scene | s0 (LSB), bilinear / edge | DoLP, bilinear / edge | AoLP (°), bilinear / edge |
+| --- | --- | --- | --- |
+| vertical, s0 | 505 / 372 | 0.217 / 0.296 | 13.3 / 13.7 |
+| horizontal, s0 | 505 / 394 | 0.169 / 0.176 | 33.0 / 10.8 |
+| diagonal, s0 | 533 / 532 | 0.152 / 0.154 | 6.3 / 6.1 |
+| vertical, all | 620 / 671 | 0.192 / 0.219 | 2.5 / 43.9 |
+| horizontal, all | 620 / 565 | 0.224 / 0.290 | 27.1 / 36.6 |
+| diagonal, all | 550 / 395 | 0.095 / 0.193 | 26.4 / 29.4 |
+| ramp | 1.37 / 3.72 | 0.0007 / 0.0018 | 0.13 / 0.17 |
+
+### Synthesis and layout
+
 Synthesis for ASAP7 at the slow corner (`make synth`, 1,876 ps clock) gives
-252,344 cells and 146,312 µm², macros included. The synthesis tool's layout
-estimate meets the clock with 3 ps to spare. The tool trades spare time for
-area once the clock is met, so the margin is small by construction. The
-tightest paths are in the calibration unit's coefficient and product
-multiplies.
+254,912 cells, 69,562 of them registers, and 127,273 µm², macros included.
+Its layout estimate meets the clock with 5 ps to spare. The synthesis tool
+trades spare time for area once the clock is met, so that margin is small
+by construction.
 
 | Unit | Cells | Area (µm²) |
 | --- | --- | --- |
-| `dpl_reg` | 8,684 | 1,310 |
-| `dpl_fe` | 20,109 | 29,262 |
-| `dpl_dms` | 22,223 | 18,219 |
-| `dpl_cal` | 78,623 | 31,924 |
-| `dpl_pol` | 31,321 | 5,574 |
-| `dpl_map` | 41,120 | 5,207 |
-| `dpl_sts` | 23,490 | 44,013 |
-| `dpl_dma` | 26,729 | 10,799 |
+| `dpl_reg` | 8,587 | 1,323 |
+| `dpl_fe` | 20,182 | 29,273 |
+| `dpl_dms` | 22,202 | 18,217 |
+| `dpl_cal` | 87,629 | 33,981 |
+| `dpl_pol` | 31,395 | 5,578 |
+| `dpl_map` | 40,462 | 5,196 |
+| `dpl_sts` | 17,726 | 22,901 |
+| `dpl_dma` | 26,693 | 10,801 |
 
-The memories map to 180 single-port 128 × 64 macros, 119 single-port
+The memories map to 120 single-port 128 × 64 macros, 119 single-port
 256 × 32 macros and 25 register-file 128 × 64 macros.
 
+`make pnr` lays out the whole block, not unit by unit, because floorplan
+and macro placement of the whole block take under a minute and the flow
+completes in about 15 minutes on 8 cores. It runs the stock OpenROAD flow
+scripts for ASAP7 with the router, from `syn/pnr/config.mk` and
+`syn/dpl_top.sdc`, at 1,876 ps, and times every step at the slow (WC) and
+fast (BC) corners.
+
+| Result | Target | Measured (`make pnr`) |
+| --- | --- | --- |
+| unrouted nets | 0 | 0 |
+| router DRC violations | 0 | 0 |
+| ports with separate minimum and maximum delays | all | 551 of 551 |
+| setup WNS / TNS, WC | ≥ 0 | +89.2 ps / 0 |
+| hold WNS / TNS, WC | ≥ 0 | +53.6 ps / 0 |
+| setup WNS / TNS, BC | ≥ 0 | +346.7 ps / 0 |
+| hold WNS / TNS, BC | ≥ 0 | +8.9 ps / 0 |
+| area, utilization | | 146,470 µm², 45.0 % |
+
+The worst setup path at WC runs from `s_axil_wvalid` into the register
+block's write data, and the worst hold path at BC is inside the demosaic
+line buffer.
+The port delays refer to a virtual clock that takes the clock tree's
+insertion delay (the neighbours' registers are clocked by the same tree),
+and one latency, midway between the corners' trees, serves both corners.
+
+The release checks of `doc/signoff.rst` passed on this layout. The
+equivalence checker proves both the synthesized netlist and the routed
+netlist (`6_final.v`) equal to the RTL from one cycle of reset, with the 264
+macros compared at their pins (`make eqcheck`, about 3 minutes each). The
+synthesized netlist leaves reset from unknown state with every control
+output known, and reads `ID` and `STATUS` in the first cycles after it
+(`make gl-reset`). It also passes a 64 × 8 case with all five plane slots
+and statistics over two frames against the reference model, with 0
+mismatches (`make gl-test`).
+
 ## Known issues
+
 Each line is a missed target, a check not yet run or a weakness found by a
 test, a probe or by reasoning. None of them is known data corruption or a
 hang in the specified range of operation.
 
-- The release flow is not built: there is no `make pnr`, so no layout, no
-  check of hold time or of the fast corner, no equivalence proof of a
-  routed netlist and no simulation of the synthesized netlist has been
-  run. Timing rests on the synthesis tool's layout estimate alone, which
-  meets the clock with 3 ps to spare.
-- The proofs of `make formal` are bounded: the DMA's outstanding-burst
-  accounting to 21 cycles at one plane slot and four outstanding bursts,
-  and the statistics forwarding to 16 cycles at 2 × 8 tiles with narrow
-  sums. Unbounded attempts did not finish within 25 minutes.
-- Four rows of the mutant table are not killed by a test. Two are waived
-  as equivalent by reasoning (rows 8 and 26, with their reasons in the
-  table), and two are proved equivalent by the unbounded proofs
-  `make formal-mutant-25` and `make formal-mutant-28`, which
-  `make mutants` runs. The case
-  `reset_frame_drain`, which kills row 12, kills it only when the reset
-  falls within three cycles of a frame's last beat leaving the map, so it
-  must be retuned when that pipeline's latency changes.
-- Defect list entries in the rows that the ROI crop drops are walked at the
-  start of the first kept row, four a beat, so a long list with such
-  entries can miss defects in that row's first beats. Firmware should leave
-  them out, as the specification says.
-- Edge mode improves on bilinear on horizontal and diagonal edges but was
-  about 2 % worse in RMS error on vertical edges, and doubled the error on a
-  smooth ramp (0.5 to 1.1 LSB), in a check of synthetic scenes made while
-  the mode was designed. That check is not part of the repository.
-- With write responses spread over 200 to 400 cycles, input acceptance at
-  W = 5,328 fell to 84 % in a DMA unit run made during design, because
-  16 outstanding bursts of 8 words do not cover the latency at a
-  `BURST_AGE` of 64. The target, at a 200-cycle response, is met.
+- `make formal` proves the DMA's outstanding-burst accounting without a
+  bound, at one plane slot and four outstanding bursts. Its properties that
+  relate the contents of two queues (WLAST against AWLEN, progress of the
+  data channel, the per-entry burst counts and the frame tags) are checked
+  to 21 cycles only, because unbounded runs ended undecided after 10 to 20
+  minutes. The statistics forwarding is proved without a bound at 2 × 16
+  tiles with narrow sums, for frames that start after the previous one has
+  left the accumulator. Back-to-back frames and the bound on the statistics
+  window's read wait are checked in simulation only.
+- Four rows of the mutant table are not killed by a test. Two are waived as
+  equivalent by reasoning (rows 8 and 26, with their reasons in the table),
+  and two are proved equivalent by `make formal-mutant-25` and
+  `make formal-mutant-28`, which `make mutants` runs. The proof of row 28
+  still uses the statistics unit's earlier bank width of 3, where the unit
+  now uses 2. The case `reset_frame_drain` kills row 12 only when the reset
+  falls within three cycles of a frame's last beat leaving the map
+  (`--reset-drain 154`), so it must be retuned when the calibration,
+  polarization or map latency changes.
+- Edge mode, as specified, interpolates across an edge where polarization
+  changes: on a vertical edge that steps DoLP and AoLP its AoLP RMS error is
+  43.9° against 2.5° for bilinear, it clamps DoLP on up to 297 pixels of a
+  128 × 128 frame against 5, and on a smooth ramp its s0 error is 3.72 LSB
+  against 1.37 (`make dms-quality`).
+- Input acceptance at W = 5,328 falls once write responses take more than
+  about 300 cycles: 88.0 % at 350 cycles and 84.2 % with responses spread
+  over 200 to 400 cycles (`throughput_resp350_edge`,
+  `throughput_resp200_400_bilinear`, `make test`). The target, at a
+  200-cycle response, is met.
 - At W = 64, 16 outstanding bursts cover a 200-cycle response only at about
   42 % of the full input rate, as the specification states. No target
   applies there.
-- The statistics tile memories map to 120 macros that are each half used,
-  which costs area.
+- With x0 not a multiple of 4 and lines back to back, a line takes W/4 + 1
+  cycles, because the pad tail and the next line's dropped beats share a
+  cycle. That is 0.075 % of the input rate at W = 5,328 and about 6 % at
+  W = 64.
+- A table write that meets a bank swap waits until the older frame has left
+  the pipeline, about y0 + 4 line periods, or about 20 ms at the largest
+  frame with a large y0. An interconnect with a write timeout could fire
+  first. Firmware that writes a bank only after FRAME_DONE of the last frame
+  that used it never waits. Defect list writes wait by the same rule,
+  although the older frame's walk has already ended.
+- No case changes the enabled planes while an older frame drains under slow
+  memory. The space signal counts every plane FIFO, and the FIFO overflow
+  assertion runs in every case.
+- The layout's port timing uses one port clock latency for both corners,
+  midway between the corners' clock trees, so each corner's port paths are
+  timed against a latency up to about 160 ps from its own tree. Hold at the
+  fast corner has 8.9 ps to spare. `aresetn` reaches the port readies
+  through the reset's buffer tree, which the specification's combinational
+  gating needs.
+- Synthesis merges the per-coefficient copies of the calibration unit's
+  reciprocal, fraction and offset registers, so one register drives all 12
+  multipliers, and that path is the latest in synthesis.
+- The netlist test (`make gl-test`) runs one case in two-state simulation
+  from a random start and without delays, and no simulation of the routed
+  netlist has been run. The equivalence proofs assume a run that starts
+  with reset. Refuting a planted fault takes far longer than a proof: two
+  swapped `s_axil_rdata` bits were refuted after about 29 minutes, and a
+  gate fault in the DMA, in a job without the reset cycle, ended undecided
+  at the 3,600 s budget. An undecided run fails the check.
 - The coverage figures come from the top-level suite only; the unit
-  testbenches are not merged in. Line coverage is 89.6 % before the
+  testbenches are not merged in. Line coverage is 90.2 % before the
   exclusions of `dv/coverage/exclusions.txt`, most of which is the
   calibration reciprocal table, of which a frame reads one entry.
-- The cover point of bursts cut at a 4 KB boundary judges the cut from the
-  active plane registers when the burst's address is sent, so a burst sent
-  after a commit that changed them can be counted wrongly.
+- The cover point of bursts cut at a 4 KB boundary judges from the burst's
+  own address and length, so it also counts a line whose last, short burst
+  ends on the boundary.
+- The testbench refuses `--reset-mid` together with any other mid-run
+  event, aims `--err-resp` at frames 1 to 3 only, and skips the whole frame
+  in the check against the true Stokes values when geometry padding falls
+  inside the real area. The random draw does not use
+  `--reload-after-commit` or the `kept` defect pattern.
 - Reserved `FORMAT.LAYOUT` values (not a permutation) keep the geometry and
   the writes, but the plane values are undefined.
