@@ -12,7 +12,7 @@ EQ_HINTS ?= $(SYN_OUT)/stages
 EQ_OUT ?= $(BUILD)/eq
 EQ_BUDGET ?= 3600
 
-.PHONY: gl-test gl-harness gl-reset eqcheck FORCE
+.PHONY: gl-test gl-harness gl-reset equiv FORCE
 
 # Rebuild the harness whenever another netlist is named
 $(GL_OUT)/netlist.txt: FORCE
@@ -52,5 +52,5 @@ gl-reset: $(GL_OUT)/netlist.txt
 	  || { echo "gl-reset: FAILED (exit $$status)"; exit 1; }
 
 # Whole-design proof of a synthesized or routed netlist against the RTL
-eqcheck:
+equiv:
 	sh tools/eqcheck.sh $(EQ_NETLIST) "$(EQ_HINTS)" $(EQ_OUT) $(EQ_BUDGET)
