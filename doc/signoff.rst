@@ -22,10 +22,10 @@ Run the steps in this order on a clean checkout:
        flow's reports. It fails on an unrouted net, a router DRC violation,
        a port without both a minimum and a maximum delay, or negative setup
        or hold slack at the slow (WC) or fast (BC) corner.
-   * - ``make eqcheck``
+   * - ``make equiv``
      - proves the synthesized netlist equal to the RTL, from one cycle of
        reset, with the memory macros compared at their pins.
-   * - ``make eqcheck EQ_NETLIST=build/pnr/dpl_top/results/asap7/dpl_top/base/6_final.v``
+   * - ``make equiv EQ_NETLIST=build/pnr/dpl_top/results/asap7/dpl_top/base/6_final.v``
      - proves the routed netlist equal to the RTL. Fill, tap and decap cells
        are removed from a copy of the netlist first.
    * - ``make gl-reset``

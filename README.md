@@ -84,11 +84,11 @@ names with their versions and commands.
 | `make synth` | synthesis of the full design for ASAP7 at the slow corner |
 | `make pnr` | synthesis, then placement and routing of the whole block at both corners, and the report check |
 | `make gl-test`, `make gl-reset` | the synthesized netlist in the simulator: one top-level test, and reset from unknown state |
-| `make eqcheck` | equivalence of a synthesized or routed netlist (`EQ_NETLIST=`) with the RTL |
+| `make equiv` | equivalence of a synthesized or routed netlist (`EQ_NETLIST=`) with the RTL |
 
 `.ci/run` installs the Python packages and runs
 `make lint test elab coverage formal mutants`. The release steps (`make
-synth`, `pnr`, `gl-test`, `gl-reset` and `eqcheck`) run outside it.
+synth`, `pnr`, `gl-test`, `gl-reset` and `equiv`) run outside it.
 `tools/README.rst` names the tools that run each step.
 
 The testbench binary takes the scene and configuration on its command line,
@@ -202,7 +202,7 @@ and one latency, midway between the corners' trees, serves both corners.
 The release checks of `doc/signoff.rst` passed on this layout. The
 equivalence checker proves both the synthesized netlist and the routed
 netlist (`6_final.v`) equal to the RTL from one cycle of reset, with the 264
-macros compared at their pins (`make eqcheck`, about 3 minutes each). The
+macros compared at their pins (`make equiv`, about 3 minutes each). The
 synthesized netlist leaves reset from unknown state with every control
 output known, and reads `ID` and `STATUS` in the first cycles after it
 (`make gl-reset`). It also passes a 64 × 8 case with all five plane slots
