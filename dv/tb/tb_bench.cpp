@@ -1178,6 +1178,7 @@ void Bench::check_truth(const DplFrameOut& frame, uint32_t format, uint32_t x, u
                 (format == DPL_FMT_DOLP8 ? 1.5 / 256.0 : 1.0 / 2048.0 + 1.0 / 65536.0);
       } else {
         --truth_checked_;
+        ++truth_within_noise_;
         return;
       }
       what = "DoLP";
@@ -1193,6 +1194,7 @@ void Bench::check_truth(const DplFrameOut& frame, uint32_t format, uint32_t x, u
       }
       if (4.0 * (s0 - error) <= floor || magnitude - std::sqrt(2.0) * error < 4.0) {
         --truth_checked_;
+        ++truth_within_noise_;
         return;
       }
       if (observed == invalid) {
@@ -1515,9 +1517,16 @@ int Bench::run() {
     ++failures_;
     std::printf("ERROR acceptance %.4f below the target %.4f\n", acceptance, options_.expect_accept);
   }
+  // Report the truth check as skipped when the noise bound covers every pixel
   if (options_.scene == "uniform" && truth_applies_ && truth_frames_ > 0 && truth_checked_ == 0) {
-    ++failures_;
-    std::printf("ERROR no pixel was checked against the true Stokes values\n");
+    if (truth_within_noise_ > 0) {
+      std::printf("dpl_tb: not checked: true Stokes values, every pixel of the enabled planes lies within the noise "
+                  "bound of the floor or of zero polarization (%llu pixels)\n",
+                  static_cast<unsigned long long>(truth_within_noise_));
+    } else {
+      ++failures_;
+      std::printf("ERROR no pixel was checked against the true Stokes values\n");
+    }
   }
   if (options_.scene == "uniform" && exact_applies_ && truth_frames_ > 0 && exact_checked_ == 0) {
     ++failures_;

@@ -200,6 +200,7 @@ class Bench {
   double line_period_ = 0.0;
   uint32_t latency_frames_ = 0;
   uint64_t truth_checked_ = 0;
+  uint64_t truth_within_noise_ = 0;
   bool truth_applies_ = false;
   bool exact_applies_ = false;
   uint32_t truth_frames_ = 0;
