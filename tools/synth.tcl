@@ -1,10 +1,29 @@
-# Synthesis of dpl_top for ASAP7 at the slow corner
-# Words: repository root, output folder, and "reference" to write only the
-# equivalence reference of the current RTL
+# Synthesis of a Dipolog-ISP block for ASAP7 at the slow corner
+# Words: repository root, output folder, "reference" to write only the
+# equivalence reference of the current RTL (or "netlist"), and the top
+# (dpl_top unless given)
 
 set root [lindex $argv 0]
 set out [lindex $argv 1]
 set mode [lindex $argv 2]
+set top [lindex $argv 3]
+if {$top eq ""} {
+  set top dpl_top
+}
+
+# File list and the units kept apart, so that area and cells are reported for each
+array set file_list {
+  dpl_top dpl_top.f
+  dpl_cpd_top dpl_cpd.f
+}
+array set units {
+  dpl_top {dpl_reg dpl_fe dpl_dms dpl_cal dpl_pol dpl_map dpl_sts dpl_dma}
+  dpl_cpd_top {dpl_cpd_reg dpl_cpd_fe dpl_cpd_win dpl_cpd_interp dpl_cpd_stokes dpl_cpd_out}
+}
+if {![info exists file_list($top)]} {
+  puts "synth: unknown top $top"
+  exit 1
+}
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 
 # Read the slow-corner cells, then the memory macros
@@ -39,10 +58,9 @@ proc read_list {path} {
   }
   close $handle
 }
-read_list $root/rtl/dpl_top.f
-read_rtl -top dpl_top -include $root/rtl -define DPL_ASAP7_MACROS {*}$sources
-# Keep the units apart, so that area and cells are reported for each
-set_keep_hierarchy dpl_reg dpl_fe dpl_dms dpl_cal dpl_pol dpl_map dpl_sts dpl_dma
+read_list $root/rtl/$file_list($top)
+read_rtl -top $top -include $root/rtl -define DPL_ASAP7_MACROS {*}$sources
+set_keep_hierarchy {*}$units($top)
 read_sdc $root/syn/dpl_top.sdc
 
 # Write the reference and the libraries it needs, then stop
@@ -60,7 +78,7 @@ set_thread_count 8
 synthesize -stages $out/stages
 
 # Write the netlist and reports
-write_netlist $out/dpl_top.v
+write_netlist $out/$top.v
 report_results > $out/results.txt
 report_cell_usage > $out/cells.txt
 report_checks -path_count 20 > $out/paths.txt
