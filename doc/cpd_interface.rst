@@ -169,12 +169,15 @@ enabled:
 
 Codes 1 to 5 are recorded once per occurrence. Code 5 is recorded on the
 first dropped beat after a frame, and code 6 once per wait, on the beat
-whose ``tlast`` completes the H-th dropped line. A line that needs both
+whose ``tlast`` completes the H-th dropped line (H of the last frame). The
+frame is complete at its last line's W/4-th beat, so the excess of a long
+last line records code 2, or code 3 alone if a start of frame ends it. A line that needs both
 the W/4-th beat rule and a start of frame records codes 3 and 4. Each
 recorded code sets its bit in ``ERR`` and the ``GEOM_ERR`` interrupt bit.
 The first code recorded since ``ERR`` was last all zero is kept in
 ``ERR_FIRST`` with the number of the frame open at that time (or of the
-last frame started, between frames). Codes recorded in one cycle are taken
+last frame started, between frames), so codes 3 and 4 recorded at a start
+of frame carry the number of the frame that it cuts short. Codes recorded in one cycle are taken
 in increasing order.
 
 A padded pixel is a pixel of value zero with neither flag. A ``tuser`` beat
@@ -242,7 +245,9 @@ real beat is conditioned as follows:
    negative result is clamped to zero and marked black-clamped.
 3. RAW8 values are shifted left by 4 and RAW10 values by 2, giving 12 bits.
 
-Pad pixels are not conditioned. The result P(x, y) is a 12-bit value with
+A black level at or above F clamps every pixel of its quadrant to zero, and a
+pixel can be both saturated and black-clamped. Pad pixels are not
+conditioned. The result P(x, y) is a 12-bit value with
 a saturated flag and a black-clamped flag.
 
 Window borders
@@ -283,7 +288,7 @@ OR of the saturated flags of the 49 pixels (x + i, y + j), i and j in −3 to
 3, after the border rule, and the black-clamped flag is the OR of their
 black-clamped flags. For a permutation map these are exactly the samples
 that enter some channel with a nonzero weight. In superpixel mode each flag
-is the OR over the block's sixteen samples.
+is the OR over the block's sixteen samples after the border rule.
 
 Stokes parameters
 -----------------
@@ -309,6 +314,9 @@ Each value is multiplied by the color's white-balance gain g (``WB0`` and
 to the output code, which is four times the value in 12-bit codes:
 
    code = floor((g·T + 2^17) / 2^18)
+
+where floor rounds toward minus infinity, so a value halfway between two
+codes rounds up, for negative values too.
 
 The output codes are those of the mono block's S0, S1 and S2 planes: s0
 unsigned, s1 and s2 signed two's complement, 16 bits each. With a gain below
@@ -392,6 +400,9 @@ Requests that meet
      - the frame is completed at once with pad pixels and goes to the output
    * - ``CTRL.ENABLE`` cleared and the start-of-frame beat handled
      - the frame is opened with that beat's pixels and at once completed with pad pixels
+   * - ``CTRL.ENABLE`` set and a start-of-frame beat handled
+     - the write acts from the next cycle, so the beat is dropped and the block waits for the
+       next start of frame
    * - W1C write to ``IRQ_STATUS`` or ``ERR`` and the event that sets the bit
      - the bit stays set
    * - W1C write that clears the last ``ERR`` bit and a new error
