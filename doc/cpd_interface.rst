@@ -416,9 +416,13 @@ Requests that meet
 Registers
 ---------
 
-Addresses are byte offsets. Reserved bits read 0 and ignore writes. Reads
-of unmapped addresses return 0, writes to them are ignored, and every
-response is ``OKAY``. Byte strobes are honored on RW and shadow registers.
+Addresses are byte offsets of 32-bit words, and an address whose two low
+bits are not zero is unmapped. Reserved bits read 0 and ignore writes.
+Reads of unmapped addresses return 0, writes to them are ignored, and every
+response is ``OKAY``. Byte strobes are honored on every register: a write
+changes only the bytes whose strobe is set, so ``COMMIT.GO`` and the W1C
+bits act only with the strobe of their byte. The block takes one write at a
+time, and ``awready`` and ``wready`` stay low until its response is taken.
 
 .. list-table::
    :header-rows: 1
