@@ -418,8 +418,8 @@ Registers
 
 Addresses are byte offsets of 32-bit words, and an address whose two low
 bits are not zero is unmapped. Reserved bits read 0 and ignore writes.
-Reads of unmapped addresses return 0, writes to them are ignored, and every
-response is ``OKAY``. Byte strobes are honored on every register: a write
+Reads of unmapped addresses and of write-only registers return 0, writes to
+unmapped addresses are ignored, and every response is ``OKAY``. Byte strobes are honored on every register: a write
 changes only the bytes whose strobe is set, so ``COMMIT.GO`` and the W1C
 bits act only with the strobe of their byte. The block takes one write at a
 time, and ``awready`` and ``wready`` stay low until its response is taken.
@@ -572,5 +572,7 @@ accepted fraction can only follow the output's ready fraction. Latency runs
 from the cycle an input beat is accepted to the cycle in which the output
 beat that carries the first of its results is taken. A bilinear input beat
 carries its own four pixels' results, and a superpixel input beat its
-block's pixel. A line period is the number of cycles between the starts of
-two input lines.
+block's pixel. A line period is the mean number of cycles between the
+starts of two input lines of the frame. The accepted fraction with slow
+output in bilinear mode counts the valid cycles from the frame's first
+output beat to its last input beat.

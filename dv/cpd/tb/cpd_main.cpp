@@ -1,0 +1,40 @@
+// Color-polarization harness entry point
+
+#include <cstdio>
+#include <memory>
+
+#include "cpd_bench.h"
+#include "cpd_options.h"
+#include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
+
+int main(int argc, char** argv) {
+  CpdOptions options;
+  if (!cpd_parse_options(argc, argv, options)) {
+    std::printf("dpl_cpd_tb: FAIL (bad command line)\n");
+    return 2;
+  }
+  if (!options.refusal.empty()) {
+    std::printf("dpl_cpd_tb: REFUSED (%s)\n", options.refusal.c_str());
+    return 3;
+  }
+
+  std::unique_ptr<VerilatedContext> context(new VerilatedContext);
+  context->fatalOnError(false);
+  context->commandArgs(argc, argv);
+  context->randSeed(static_cast<int>(options.seed & 0x7FFFFFFF));
+
+  int result = 0;
+  {
+    CpdBench bench(options, context.get());
+    result = bench.run();
+  }
+
+#if VM_COVERAGE
+  // Write coverage counts, named by +verilator+coverage+file+FILE
+  context->coveragep()->write();
+#endif
+  return result;
+}
