@@ -59,3 +59,18 @@ formal-mutant-25 formal-mutant-28: formal-mutant-%:
 	@echo "formal-mutant-$*: passed"
 
 formal-mutants: formal-mutant-25 formal-mutant-28
+
+.PHONY: formal-mutant-28-params
+
+# Check that the miter of row 28 takes the statistics unit's shipped sizes, so
+# that the proof is made on the unit as built
+formal-mutant-28: formal-mutant-28-params
+formal-mutant-28-params:
+	@for name in ROW_W COL_W BANK_W VALUE_W WEIGHT_W BIN_W SUM_W LOW_W COUNT_W HIST_W; do \
+	  shipped=$$(sed -n "s/^ *localparam $$name *= *\([0-9]*\);.*/\1/p" rtl/dpl_sts.v); \
+	  miter=$$(sed -n "s/^ *parameter $$name *= *\([0-9]*\),.*/\1/p" formal/mutant_28.sv); \
+	  if [ -z "$$shipped" ] || [ "$$shipped" != "$$miter" ]; then \
+	    echo "formal-mutant-28: $$name is '$$miter' in the miter and '$$shipped' in rtl/dpl_sts.v" >&2; exit 1; \
+	  fi; \
+	done
+	@echo "formal-mutant-28: miter sizes match rtl/dpl_sts.v"

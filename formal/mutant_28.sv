@@ -3,7 +3,7 @@
 module mutant_28 #(
     parameter ROW_W    = 4,
     parameter COL_W    = 4,
-    parameter BANK_W   = 3,
+    parameter BANK_W   = 2,
     parameter VALUE_W  = 16,
     parameter WEIGHT_W = 8,
     parameter BIN_W    = 5,
