@@ -233,3 +233,46 @@ first four rows again and found the last three.
      - none in the design; the reason is stated at the memories in the RTL
        so that a retiming keeps it
      - ``make formal`` (statistics forwarding proof, any input gaps)
+
+Release 1.1 changes
+-------------------
+
+A reading of the released block found the three faults below. The fix of
+the first changes the register interface, and it has not yet been given to
+a reviewer who had no part in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - a grid write after ``COMMIT_TAKEN`` of a 5,376-pixel frame with a
+       large y0 holds its write response until the older frame has left,
+       up to about 20 ms, so an interconnect that times a slave out fires
+       first and every other access of the CPU stalls meanwhile
+     - serious
+     - ``STATUS`` shows per table whether its writable bank is busy, and a
+       write to a busy bank is answered within four cycles with
+       ``SLVERR``, dropped and recorded in ``ERR.TABLE_BUSY``
+     - ``reload_busy_write_*``, ``reload_after_commit_*``,
+       ``cal_bank_swap_one_row``
+   * - the proof of mutant row 28 instantiated the statistics accumulator
+       with a bank width of 3, while the unit ships with 2, so the shipped
+       accumulator was never proved equal to its mutant
+     - minor
+     - the miter takes the shipped sizes, and ``make formal-mutant-28``
+       checks them against ``rtl/dpl_sts.v`` before it proves
+     - ``make formal-mutant-28``
+   * - a change of one cycle in the latency of calibration, polarization or
+       the color map moves the reset of ``reset_frame_drain`` out of the two
+       cycles in which it kills mutant row 12, and the case then kills
+       nothing
+     - minor
+     - the case measures the drain of a clean first frame, from its last
+       input beat to its last write, and resets once in every later frame,
+       two cycles further into the drain each time, until the drain is
+       covered
+     - ``reset_frame_drain``, ``make mutants`` (row 12)

@@ -748,28 +748,27 @@ frame's start-of-frame beat and its first y0 lines are accepted while the
 previous frame drains, so up to two frames can be in the pipeline.
 
 A write through a table window goes to the bank that the frame accepted
-last does not use (bank 1 after reset). If the frame before it is still in
-the pipeline and uses that bank, the write waits until that frame has left,
-and its write response is held back meanwhile. Only writes that store can
-wait (every defect list and tone table write, and word 5 of a knot). Reads
-are answered while a write waits. A table write therefore never changes a
-bank that a frame in the pipeline uses.
+last does not use (bank 1 after reset). That bank is busy while the frame
+before it is still in the pipeline and uses it. ``STATUS.CAL_BUSY``,
+``STATUS.DEFECT_BUSY`` and ``STATUS.TONE_BUSY`` show this for each table.
+A write that stores into a busy bank is dropped. It is answered with
+``SLVERR``, the bank keeps its contents and ``ERR.TABLE_BUSY`` is set. Only
+writes that store are checked (every defect list and tone table write, and
+word 5 of a knot). Words 0 to 4 of a knot are always staged and answered
+with ``OKAY``, and they stay staged after a dropped word 5, so you can send
+word 5 again alone. A table write therefore never changes a bank that a
+frame in the pipeline uses.
 
-For example, you load grid bank 1, set ``CAL.BANK`` to 1 and commit, and the
-next frame (y0 = 40) takes the set. A grid write after ``COMMIT_TAKEN`` goes
-to bank 0, which the previous frame still uses for its last rows, so the
-write waits until that frame has left.
+Every table write is answered within four cycles of the later of its
+address and data transfers, and no write response waits on a frame.
 
-The older frame drains without further input, so the wait always ends, and
-the held response is sent no later than the cycle in which ``FRAME_DONE`` of
-the older frame is raised. While memory keeps pace, the wait lasts about
-y0 + 4 lines of W/4 cycles (W and y0 of the older frame), the time the
-older frame needs for its pad and flush rows. Firmware that waits for
-``FRAME_DONE`` of the last frame that uses a bank before it writes that
-bank never sees the wait.
+To load a table:
 
-To load a table, write it through its window, select the bank you wrote in
-the shadow set, and commit. Table windows are write-only and read as 0.
+1. Read ``STATUS`` until the table's busy bit is 0.
+2. Write the table through its window.
+3. Select the bank you wrote in the shadow set, and commit.
+
+Table windows are write-only and read as 0.
 
 * Defect list: entry i at ``DEFECT_WIN + 4i``, X in bits 12:0 and Y in bits
   25:13, in sensor coordinates.
@@ -779,6 +778,26 @@ the shadow set, and commit. Table windows are write-only and read as 0.
   I135) of the knot's matrix, in signed Q2.14. Words 0 to 4 are staged, and
   writing word 5 stores the whole knot.
 * Tone table: entry i at ``TONE_WIN + 4i``, in bits 7:0.
+
+For example, you load grid bank 1, set ``CAL.BANK`` to 1 and commit, and the
+next frame (y0 = 40) takes the set. After ``COMMIT_TAKEN`` the writable grid
+bank is bank 0, which the previous frame still uses for its last rows, so
+``STATUS.CAL_BUSY`` reads 1 and a grid write would be dropped.
+
+The older frame drains without further input, so a busy bit always
+clears, no later than the cycle in which ``FRAME_DONE`` of the older frame
+is raised. While memory keeps pace, it stays set for about y0 + 4 lines of
+W/4 cycles (W and y0 of the older frame), the time the older frame needs for
+its pad and flush rows. Firmware that waits for ``FRAME_DONE`` of the last
+frame that uses a bank before it writes that bank finds the bit clear.
+
+A busy bit rises only when a start-of-frame beat is accepted. A write after
+a read of 0 can therefore still be dropped if a frame with a new bank
+selection is accepted between the read and the write. To recover, write 1 to
+``ERR.TABLE_BUSY``, wait until the busy bit reads 0 and send the dropped
+write again. ``FRAME_COUNT`` tells you whether a frame was accepted in
+between. A frame that keeps the banks of the frame before it never makes a
+bank busy.
 
 Tile statistics
 ---------------
@@ -838,8 +857,10 @@ Registers
 ---------
 
 Addresses are byte offsets. Reserved bits read 0 and ignore writes.
-Reads of unmapped addresses return 0, writes to them are ignored, and every
-response is ``OKAY``. Byte strobes are honored on RW registers.
+Reads of unmapped addresses return 0 and writes to them are ignored. Every
+response is ``OKAY``, except ``SLVERR`` for a table write that is dropped
+because its bank is busy (see "Tables"). Byte strobes are honored on RW
+registers.
 
 .. list-table::
    :header-rows: 1
@@ -869,7 +890,7 @@ response is ``OKAY``. Byte strobes are honored on RW registers.
      - RO, bit 2 W1C
      - 0x1
      - 0 IDLE, 1 PENDING, 2 STS_OVERRUN, 5:4 SLOT and 31:16 FRAME of the last
-       done frame (0 before the first)
+       done frame (0 before the first), 8 CAL_BUSY, 9 DEFECT_BUSY, 10 TONE_BUSY
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
@@ -884,12 +905,12 @@ response is ``OKAY``. Byte strobes are honored on RW registers.
      - ``ERR``
      - W1C
      - 0
-     - bit n for geometry code n (1 to 6), 8 DMA_RESP
+     - bit n for geometry code n (1 to 6), 8 DMA_RESP, 9 TABLE_BUSY
    * - 0x01C
      - ``ERR_FIRST``
      - RO
      - 0
-     - 3:0 first code (8 for DMA_RESP), 31:16 its frame number
+     - 3:0 first code (8 for DMA_RESP, 9 for TABLE_BUSY), 31:16 its frame number
    * - 0x020
      - ``DMA_ERR_FRAME``
      - RO
@@ -923,8 +944,8 @@ response is ``OKAY``. Byte strobes are honored on RW registers.
    * - 0x038
      - ``VERSION``
      - RO
-     - 0x00010000
-     - 15:0 MINOR, 31:16 MAJOR (release 1.0)
+     - 0x00010001
+     - 15:0 MINOR, 31:16 MAJOR (release 1.1)
    * - 0x040
      - ``GEOM_SIZE``
      - S
@@ -1045,6 +1066,9 @@ value is 90°, 45° / 135°, 0°. Other values are reserved: the output
 geometry, writes and flags are kept, but the plane values are undefined.
 
 ``FRAME_COUNT`` counts start-of-frame beats accepted while enabled.
+``ERR.TABLE_BUSY`` is set by a dropped table write and raises no interrupt,
+because the write's own ``SLVERR`` response reports it. Its ``ERR_FIRST``
+frame number is that of the frame accepted last.
 ``SAT_COUNT`` and ``CLAMP_COUNT`` count the pixels of the last frame that
 left the pipeline whose saturation or clamp flag was set.
 
@@ -1086,7 +1110,10 @@ Requests that meet
      - the frame does not see the write
    * - table write and the start-of-frame beat accepted
      - the write is taken after the frame: it goes to the bank that the new
-       frame does not use, and waits while the previous frame uses that bank
+       frame does not use, and is dropped with ``SLVERR`` if the previous
+       frame uses that bank
+   * - table write and a busy bank (``STATUS`` busy bit 1)
+     - the write is dropped with ``SLVERR`` and ``ERR.TABLE_BUSY`` is set
    * - W1C write to ``IRQ_STATUS``, ``ERR`` or ``STATUS.STS_OVERRUN`` and the event that sets the bit
      - the bit stays set
    * - W1C write that clears the last ``ERR`` bit and a new error

@@ -57,12 +57,25 @@ stands for every case that starts with it.
      - ``disable_mid``, ``commit_last_line``, ``half_change``, ``reset_mid*``,
        ``shadow_without_commit``
      - 
+   * - Reset at every second cycle of a frame's drain, from its last input
+       beat to its last write as measured on a clean first frame, one frame
+       a reset point
+     - ``reset_frame_drain``
+     - 
    * - Table loads into the idle bank while a frame runs
      - ``rgb_tone_swap``, ``cal_reload_last_line``, ``defect_reload_last_line``
      - 
-   * - Table writes after ``COMMIT_TAKEN`` that wait while the older frame
-       drains its y0 rows, with a register read answered meanwhile
-     - ``reload_after_commit_*``, ``cal_bank_swap_one_row``
+   * - Table loads after ``COMMIT_TAKEN``: the busy bit set while the older
+       frame drains its y0 rows, clear before its ``FRAME_DONE``, and every
+       load preceded by a poll of the busy bit
+     - ``reload_after_commit_*``, ``cal_bank_swap_one_row``, the bank-swap
+       cases above
+     - 
+   * - A table write to a busy bank: ``SLVERR`` within four cycles with a
+       register read beside it, ``ERR.TABLE_BUSY`` and ``ERR_FIRST``, the bit
+       sticky until written with 1, and the dropped entry left out of the
+       next load so that the next frame shows the bank's old value
+     - ``reload_busy_write_*``
      - 
    * - Tile statistics and bank release
      - ``stats_*``

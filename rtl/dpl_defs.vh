@@ -77,6 +77,7 @@
 `define DPL_ERR_EXTRA_LINES 4'd5
 `define DPL_ERR_NO_SOF 4'd6
 `define DPL_ERR_DMA_RESP 4'd8
+`define DPL_ERR_TABLE_BUSY 4'd9
 
 // Table sizes
 `define DPL_DEFECTS 4096

@@ -137,6 +137,8 @@ module dpl_reg (
   wire [           3:0] wr_strb;
   wire                  wr_defer;
   wire                  wr_done;
+  wire                  wr_reject;
+  wire [           2:0] table_busy;
   wire                  rd_en;
   wire [        AW-1:0] rd_addr;
   reg                   rd_done_reg;
@@ -157,6 +159,7 @@ module dpl_reg (
   reg                   irq_reg;
   reg  [  GEOM_CODES:1] err_geom_reg;
   reg                   err_dma_reg;
+  reg                   err_table_reg;
   reg  [`DPL_ERR_W-1:0] err_first_code_reg;
   reg  [   FRAME_W-1:0] err_first_frame_reg;
   reg  [   FRAME_W-1:0] dma_err_frame_reg;
@@ -203,6 +206,7 @@ module dpl_reg (
       .wr_strb       (wr_strb),
       .wr_defer      (wr_defer),
       .wr_done       (wr_done),
+      .wr_reject     (wr_reject),
       .rd_en         (rd_en),
       .rd_addr       (rd_addr),
       .rd_done       (rd_done_reg),
@@ -274,6 +278,8 @@ module dpl_reg (
       .wr_data       (wr_data),
       .wr_defer      (wr_defer),
       .wr_done       (wr_done),
+      .wr_reject     (wr_reject),
+      .table_busy    (table_busy),
       .fe_sof_accept (fe_sof_accept),
       .sts_frame_done(sts_frame_done),
       .list_bank     (list_bank),
@@ -318,6 +324,8 @@ module dpl_reg (
       (err_write && wr_strb[0]) ? wr_data[GEOM_CODES:1] : {GEOM_CODES{1'b0}};
   wire err_dma_clear = err_write && wr_strb[`DPL_REG_ERR_DMA_RESP_BIT / 8] &&
       wr_data[`DPL_REG_ERR_DMA_RESP_BIT];
+  wire err_table_clear = err_write && wr_strb[`DPL_REG_ERR_TABLE_BUSY_BIT / 8] &&
+      wr_data[`DPL_REG_ERR_TABLE_BUSY_BIT];
   wire release_write = wr_en && (wr_offset == `DPL_REG_STS_RELEASE) && wr_strb[0] && wr_data[0];
 
   // Control
@@ -405,14 +413,18 @@ module dpl_reg (
   // after this cycle's clear, is empty. The front end reports a code one cycle
   // after its event, so the frame number is taken one cycle late to name the
   // frame that was open at the event, even when that event started a frame.
+  // A rejected table write names the frame accepted last.
   wire [GEOM_CODES:1] err_geom_left = err_geom_reg & ~err_geom_clear;
   wire err_dma_left = err_dma_reg && !err_dma_clear;
-  wire err_new = (|fe_err) || dma_err;
+  wire err_table_left = err_table_reg && !err_table_clear;
+  wire err_new = (|fe_err) || dma_err || wr_reject;
+  wire err_left = (|err_geom_left) || err_dma_left || err_table_left;
   reg [`DPL_ERR_W-1:0] err_lowest;
+  wire [FRAME_W-1:0] err_lowest_frame = ((|fe_err) || !dma_err) ? frame_number_reg : dma_err_frame;
   integer code;
 
   always @(*) begin
-    err_lowest = `DPL_ERR_DMA_RESP;
+    err_lowest = dma_err ? `DPL_ERR_DMA_RESP : `DPL_ERR_TABLE_BUSY;
     for (code = GEOM_CODES; code >= 1; code = code - 1) begin
       if (fe_err[code-1]) begin
         err_lowest = code[`DPL_ERR_W-1:0];
@@ -424,15 +436,17 @@ module dpl_reg (
     if (!aresetn) begin
       err_geom_reg        <= {GEOM_CODES{1'b0}};
       err_dma_reg         <= 1'b0;
+      err_table_reg       <= 1'b0;
       err_first_code_reg  <= {`DPL_ERR_W{1'b0}};
       err_first_frame_reg <= {FRAME_W{1'b0}};
       dma_err_frame_reg   <= {FRAME_W{1'b0}};
     end else begin
-      err_geom_reg <= err_geom_left | fe_err;
-      err_dma_reg  <= err_dma_left || dma_err;
-      if (err_new && !(|err_geom_left) && !err_dma_left) begin
+      err_geom_reg  <= err_geom_left | fe_err;
+      err_dma_reg   <= err_dma_left || dma_err;
+      err_table_reg <= err_table_left || wr_reject;
+      if (err_new && !err_left) begin
         err_first_code_reg  <= err_lowest;
-        err_first_frame_reg <= (|fe_err) ? frame_number_reg : dma_err_frame;
+        err_first_frame_reg <= err_lowest_frame;
       end
       if (dma_err) begin
         dma_err_frame_reg <= dma_err_frame;
@@ -465,6 +479,9 @@ module dpl_reg (
         local_rd_data[`DPL_REG_STATUS_PENDING_BIT] = pending;
         local_rd_data[`DPL_REG_STATUS_STS_OVERRUN_BIT] = overrun_reg;
         local_rd_data[`DPL_REG_STATUS_SLOT_MSB:`DPL_REG_STATUS_SLOT_LSB] = done_slot_reg;
+        local_rd_data[`DPL_REG_STATUS_CAL_BUSY_BIT] = table_busy[1];
+        local_rd_data[`DPL_REG_STATUS_DEFECT_BUSY_BIT] = table_busy[0];
+        local_rd_data[`DPL_REG_STATUS_TONE_BUSY_BIT] = table_busy[2];
         local_rd_data[`DPL_REG_STATUS_FRAME_MSB:`DPL_REG_STATUS_FRAME_LSB] = done_frame_reg;
       end
       `DPL_REG_IRQ_STATUS: local_rd_data[IRQ_W-1:0] = irq_status_reg;
@@ -472,6 +489,7 @@ module dpl_reg (
       `DPL_REG_ERR: begin
         local_rd_data[GEOM_CODES:1] = err_geom_reg;
         local_rd_data[`DPL_REG_ERR_DMA_RESP_BIT] = err_dma_reg;
+        local_rd_data[`DPL_REG_ERR_TABLE_BUSY_BIT] = err_table_reg;
       end
       `DPL_REG_ERR_FIRST: begin
         local_rd_data[`DPL_REG_ERR_FIRST_CODE_MSB:`DPL_REG_ERR_FIRST_CODE_LSB] = err_first_code_reg;

@@ -32,6 +32,7 @@ module dpl_reg_axil (
     output wire [                 3:0] wr_strb,
     input  wire                        wr_defer,
     input  wire                        wr_done,
+    input  wire                        wr_reject,
     output wire                        rd_en,
     output wire [`DPL_AXIL_ADDR_W-1:0] rd_addr,
     input  wire                        rd_done,
@@ -44,6 +45,7 @@ module dpl_reg_axil (
   localparam [1:0] READ_RESP = 2'd3;
 
   localparam [1:0] RESP_OKAY = 2'b00;
+  localparam [1:0] RESP_SLVERR = 2'b10;
 
   reg                         aw_held_reg;
   reg  [`DPL_AXIL_ADDR_W-1:0] aw_addr_reg;
@@ -51,6 +53,7 @@ module dpl_reg_axil (
   reg  [                31:0] w_data_reg;
   reg  [                 3:0] w_strb_reg;
   reg                         bvalid_reg;
+  reg  [                 1:0] bresp_reg;
   reg                         defer_reg;
   reg  [                 1:0] read_state_reg;
   reg  [                 1:0] read_state_next;
@@ -66,7 +69,7 @@ module dpl_reg_axil (
   assign s_axil_awready = aresetn && !aw_held_reg;
   assign s_axil_wready = aresetn && !w_held_reg;
   assign s_axil_bvalid = aresetn && bvalid_reg;
-  assign s_axil_bresp = RESP_OKAY;
+  assign s_axil_bresp = bresp_reg;
   assign s_axil_arready = aresetn && (read_state_reg == READ_IDLE);
   assign s_axil_rvalid = aresetn && (read_state_reg == READ_RESP);
   assign s_axil_rdata = rd_data;
@@ -117,7 +120,7 @@ module dpl_reg_axil (
     end
   end
 
-  // Write response, held back for a table write until it is done
+  // Write response, held back for a table write until its bank is checked
   always @(posedge aclk) begin
     if (!aresetn) begin
       defer_reg <= 1'b0;
@@ -135,6 +138,14 @@ module dpl_reg_axil (
       bvalid_reg <= 1'b1;
     end else if (b_fire) begin
       bvalid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge aclk) begin
+    if (!aresetn) begin
+      bresp_reg <= RESP_OKAY;
+    end else if ((wr_en && !wr_defer) || wr_done) begin
+      bresp_reg <= wr_reject ? RESP_SLVERR : RESP_OKAY;
     end
   end
 

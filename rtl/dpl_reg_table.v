@@ -13,6 +13,10 @@ module dpl_reg_table (
     input  wire [31:0] wr_data,
     output wire        wr_defer,
     output wire        wr_done,
+    output wire        wr_reject,
+
+    // Writable banks still used by the older frame
+    output wire [2:0] table_busy,
 
     // Frames entering and leaving the pipeline
     input wire fe_sof_accept,
@@ -61,7 +65,7 @@ module dpl_reg_table (
   wire knot_ok = (knot < KNOTS);
   wire cal_store = cal_hit && (word == LAST_WORD) && knot_ok;
 
-  // Writes that change a bank answer only once they are applied
+  // Writes that store are answered once the bank is checked
   assign wr_defer = defect_hit || cal_store || tone_hit;
 
   reg [32*STAGED-1:0] staged_reg;
@@ -127,17 +131,23 @@ module dpl_reg_table (
     end
   end
 
-  // The bank a write takes is the one that the newest frame does not use. It
-  // waits while the older frame still uses that bank, and for one cycle at a
-  // start-of-frame beat, so that the write is ordered after that frame.
+  // The bank a write takes is the one that the newest frame does not use. The
+  // check waits one cycle at a start-of-frame beat, so that the write is
+  // ordered after that frame. Two frames are never accepted in consecutive
+  // cycles, so every write is answered within two cycles.
   wire two_frames = (frames_reg == FRAMES_MAX);
-  wire dpc_clash = dpc_req_reg && (older_dpc_bank_reg != list_bank);
-  wire cal_clash = cal_req_reg && (older_cal_bank_reg != snap_cal_bank);
-  wire tone_clash = tone_req_reg && (older_tone_bank_reg != snap_tone_bank);
-  wire clash = two_frames && (dpc_clash || cal_clash || tone_clash);
+  wire dpc_busy = two_frames && (older_dpc_bank_reg != list_bank);
+  wire cal_busy = two_frames && (older_cal_bank_reg != snap_cal_bank);
+  wire tone_busy = two_frames && (older_tone_bank_reg != snap_tone_bank);
   wire requested = dpc_req_reg || cal_req_reg || tone_req_reg;
+  wire clash = (dpc_req_reg && dpc_busy) || (cal_req_reg && cal_busy) || (tone_req_reg && tone_busy);
 
-  assign wr_done = requested && !clash && !fe_sof_accept;
+  assign table_busy = {tone_busy, cal_busy, dpc_busy};
+
+  // Drop a write that meets a busy bank
+  assign wr_done = requested && !fe_sof_accept;
+  assign wr_reject = wr_done && clash;
+  wire apply = wr_done && !clash;
 
   // Issue the writes
   always @(posedge aclk) begin
@@ -146,9 +156,9 @@ module dpl_reg_table (
       cal_wr_en  <= 1'b0;
       tone_wr_en <= 1'b0;
     end else begin
-      dpc_wr_en  <= wr_done && dpc_req_reg;
-      cal_wr_en  <= wr_done && cal_req_reg;
-      tone_wr_en <= wr_done && tone_req_reg;
+      dpc_wr_en  <= apply && dpc_req_reg;
+      cal_wr_en  <= apply && cal_req_reg;
+      tone_wr_en <= apply && tone_req_reg;
     end
   end
 

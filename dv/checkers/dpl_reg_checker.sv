@@ -50,6 +50,7 @@ module dpl_reg_checker (
     input logic       write_held,
     input logic [2:0] table_request,
     input logic [1:0] frames_counted,
+    input logic [2:0] table_busy,
 
     // Table writes
     input logic dpc_wr_en,
@@ -137,9 +138,9 @@ module dpl_reg_checker (
   else $error("%m: read response dropped or changed");
 
   assert_okay :
-  assert property ((s_axil_bvalid |-> s_axil_bresp == 2'b00) and
+  assert property ((s_axil_bvalid |-> s_axil_bresp inside {2'b00, 2'b10}) and
                    (s_axil_rvalid |-> s_axil_rresp == 2'b00))
-  else $error("%m: response not OKAY");
+  else $error("%m: response neither OKAY nor SLVERR");
 
   assert_one_read :
   assert property (read_open |-> !s_axil_arready)
@@ -249,24 +250,45 @@ module dpl_reg_checker (
                    !(two_frames && tone_wr_bank == older_bank[2]))
   else $error("%m: tone write to a bank in use");
 
-  // A held write waits only while the older frame uses its bank or a frame
-  // is accepted, and is answered in the cycle it is applied
-  wire clash = two_frames && |(table_request & (older_bank ^ newest_bank));
+  // A held write is decided in its first cycle without a start-of-frame
+  // beat. It is dropped with SLVERR if the older frame uses its bank, and
+  // otherwise applied and answered with OKAY.
+  wire [2:0] busy = two_frames ? (older_bank ^ newest_bank) : 3'b000;
+  wire clash = |(table_request & busy);
+  wire decided = write_held && !fe_sof_accept;
 
-  assert_held_applied :
-  assert property (write_held && !clash && !fe_sof_accept |=> !write_held)
-  else $error("%m: table write held after the older frame left");
+  assert_busy_status :
+  assert property (table_busy == busy)
+  else $error("%m: busy bits differ from the banks of the frames in the pipeline");
+
+  assert_held_decided :
+  assert property (decided |=> !write_held)
+  else $error("%m: table write held past its decision");
+
+  assert_held_bound :
+  assert property (write_held |=> !write_held || !fe_sof_accept)
+  else $error("%m: table write held for more than two cycles");
 
   assert_held_answer :
-  assert property (dpc_wr_en || cal_wr_en || tone_wr_en |-> s_axil_bvalid && $past(write_held))
-  else $error("%m: table write applied without its response");
+  assert property (dpc_wr_en || cal_wr_en || tone_wr_en |->
+                   s_axil_bvalid && s_axil_bresp == 2'b00 && $past(decided && !clash))
+  else $error("%m: table write applied without its OKAY response");
+
+  assert_held_reject :
+  assert property (decided && clash |=> s_axil_bvalid && s_axil_bresp == 2'b10 &&
+                   !dpc_wr_en && !cal_wr_en && !tone_wr_en)
+  else $error("%m: write to a busy bank not dropped with SLVERR");
+
+  assert_slverr_cause :
+  assert property ($rose(s_axil_bvalid) && s_axil_bresp == 2'b10 |-> $past(decided && clash))
+  else $error("%m: SLVERR without a write to a busy bank");
 
   assert_held_request :
   assert property (write_held |-> $onehot(table_request))
   else $error("%m: held write without one table request");
 
   cover_held_clash :
-  cover property (write_held && clash);
+  cover property (decided && clash);
 
   cover_held_at_start :
   cover property (write_held && fe_sof_accept);
@@ -343,6 +365,7 @@ bind dpl_reg dpl_reg_checker u_reg_checker (
     .write_held(u_axil.defer_reg),
     .table_request({u_table.tone_req_reg, u_table.cal_req_reg, u_table.dpc_req_reg}),
     .frames_counted(u_table.frames_reg),
+    .table_busy(u_table.table_busy),
     .dpc_wr_en(dpc_wr_en),
     .dpc_wr_bank(dpc_wr_bank),
     .cal_wr_en(cal_wr_en),

@@ -164,7 +164,7 @@ struct DplModel::State {
 
   uint32_t err = 0;
   uint32_t first = 0;
-  std::array<uint32_t, 9> events{};
+  std::array<uint32_t, 10> events{};
 
   std::deque<DplFrameOut> done;
 
@@ -387,6 +387,8 @@ uint32_t DplModel::err_first() const { return state_->first; }
 void DplModel::clear_err(uint32_t bits) { state_->err &= ~bits; }
 
 void DplModel::note_dma_error(uint32_t frame_number) { state_->record(8, frame_number); }
+
+void DplModel::reject_table_write() { state_->record(9, state_->frame_number); }
 
 uint32_t DplModel::err_events(uint32_t code) const {
   return code < state_->events.size() ? state_->events[code] : 0;

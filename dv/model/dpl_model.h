@@ -73,9 +73,12 @@ class DplModel {
   void set_next_config(const DplRegs& regs, const DplTables& tables);
   void set_next_regs(const DplRegs& regs);
 
-  // Table window write, applied when its write response arrives. It goes to the bank
+  // Table window write, applied when its OKAY response arrives. It goes to the bank
   // that the newest accepted frame does not use (bank 1 before the first frame).
   void write_table(uint32_t address, uint32_t data);
+
+  // Table write answered with SLVERR: nothing is stored and ERR.TABLE_BUSY is recorded
+  void reject_table_write();
   uint32_t table_bank(uint32_t address) const;
   const DplTables& tables() const;
 

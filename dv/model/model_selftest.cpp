@@ -1832,6 +1832,16 @@ void test_table_banks() {
   expect(model.pop_frame(frame) && model.pop_frame(frame), "two frames produced");
   expect_equal(frame.tables.cal[0][35][10], 10, "second frame sees the stored knot");
   expect_equal(model.err_bits(), 0, "no geometry error");
+
+  // A dropped write stores nothing and records TABLE_BUSY with the frame accepted last
+  const uint32_t bank = model.table_bank(DPL_TONE_ENTRY(9));
+  const uint8_t before = model.tables().tone[bank][9];
+  model.reject_table_write();
+  expect_equal(model.tables().tone[bank][9], before, "a dropped tone write leaves the bank");
+  expect_equal(model.err_bits(), DPL_ERR_TABLE_BUSY, "ERR.TABLE_BUSY set");
+  expect_equal(model.err_first(), 9 | (2 << 16), "ERR_FIRST code 9 of frame 2");
+  model.clear_err(DPL_ERR_TABLE_BUSY);
+  expect_equal(model.err_bits(), 0, "W1C clears TABLE_BUSY");
 }
 
 int main() {

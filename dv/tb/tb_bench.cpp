@@ -14,6 +14,11 @@
 namespace {
 
 const uint32_t kControlTimeout = 20000;
+const uint32_t kRelease = 0x00010001u;
+const uint32_t kRespOkay = 0;
+const uint32_t kRespSlverr = 2;
+// A table write is answered by the fourth cycle after its address and data are both taken
+const uint64_t kTableAnswerCycles = 4;
 const uint32_t kMaxReports = 12;
 const double kPi = 3.14159265358979323846;
 
@@ -32,6 +37,21 @@ uint32_t pixel_bytes(uint32_t format) {
 }
 
 bool plane_enabled(uint32_t format) { return pixel_bytes(format) != 0; }
+
+uint32_t busy_bit(uint32_t address) {
+  if (address >= DPL_CAL_WIN) return DPL_STATUS_CAL_BUSY;
+  return address >= DPL_DEFECT_WIN ? DPL_STATUS_DEFECT_BUSY : DPL_STATUS_TONE_BUSY;
+}
+
+const char* table_name(uint32_t address) {
+  if (address >= DPL_CAL_WIN) return "calibration grid";
+  return address >= DPL_DEFECT_WIN ? "defect list" : "tone table";
+}
+
+// Only knot word 5, defect entries and tone entries store into a bank
+bool stores(uint32_t address) {
+  return address < DPL_CAL_WIN || (address - DPL_CAL_WIN) % 32 == 4 * (DPL_CAL_WORDS - 1);
+}
 
 uint32_t layout_field(const int mosaic[4]) {
   uint32_t layout = 0;
@@ -62,7 +82,7 @@ Bench::Bench(const Options& options, VerilatedContext* context)
   measure_latency_ = options.mem_accept >= 1.0 && options.fault == Fault::none && !options.reset_mid &&
                      !options.disable_mid && !options.err_resp;
 
-  // A table write can wait while the older frame drains its y0 pad rows and flush rows
+  // A table stays busy while the older frame drains its y0 pad rows and flush rows
   const uint32_t y0 = std::max(options.roi_y, options.roi_change ? options.roi_change_y : 0u);
   const double drain = (std::min(y0, options.height) + 4.0) * (options.width / 4);
   write_timeout_ = kControlTimeout + static_cast<uint64_t>(2.0 * drain / options.mem_accept);
@@ -225,6 +245,7 @@ void Bench::on_video_beat(const VideoBeat& beat) {
   if (!enabled_) return;
   if (beat.eol && beat.line + 1 == options_.height) frame_end_cycle_ = cycle_ - 1;
   if (beat.sof) {
+    frame_sof_cycle_ = cycle_ - 1;
     ++sof_count_;
     latency_frame_ = sof_count_ & 0xFFFF;
     latency_row_ = 0;
@@ -295,22 +316,66 @@ void Bench::send_write(uint32_t address, uint32_t data, uint32_t strobes) {
   }
 }
 
-void Bench::write(uint32_t address, uint32_t data, uint32_t strobes) {
+uint32_t Bench::write_response(uint32_t address, uint32_t data, uint32_t strobes) {
   send_write(address, data, strobes);
   for (uint32_t waited = 0;;) {
     control_.bready = random_.chance(0.7);
     tick();
     if (fire_.b) break;
-    if (++waited > write_timeout_) throw BenchAbort{"AXI4-Lite write got no response"};
+    if (++waited > kControlTimeout) throw BenchAbort{"AXI4-Lite write got no response"};
   }
   control_.bready = false;
-  if (fire_.bresp != 0) fail("write of 0x%05x answered with response %u", address, fire_.bresp);
+  return fire_.bresp;
+}
+
+void Bench::write(uint32_t address, uint32_t data, uint32_t strobes) {
+  uint32_t response = write_response(address, data, strobes);
+  if (response != kRespOkay) fail("write of 0x%05x answered with response %u", address, response);
 }
 
 void Bench::write_table(uint32_t address, uint32_t data) {
-  // The block applies a table write by the time its response arrives
-  write(address, data);
-  model_.write_table(address, data);
+  // Retry a store dropped because a frame was accepted after the busy bit read 0
+  for (;;) {
+    const uint32_t response = write_response(address, data, 0xF);
+    if (response == kRespOkay) {
+      model_.write_table(address, data);
+      return;
+    }
+    model_.reject_table_write();
+    const uint32_t frames = read(DPL_FRAME_COUNT);
+    note("%s write to 0x%05x answered with response %u, %u frames accepted since the bank read free",
+         table_name(address), address, response, frames - free_frame_count_);
+    if (response != kRespSlverr || !stores(address) || frames == free_frame_count_) {
+      fail("%s write to 0x%05x answered with response %u, though no frame took the bank", table_name(address),
+           address, response);
+      return;
+    }
+    clear_table_error();
+    wait_table_free(address);
+  }
+}
+
+void Bench::wait_table_free(uint32_t address) {
+  // Read FRAME_COUNT before each poll, so that a later rejection can be told from a frame accepted after it
+  const uint64_t start = cycle_;
+  for (;;) {
+    const uint32_t frames = read(DPL_FRAME_COUNT);
+    if (!(read(DPL_STATUS) & busy_bit(address))) {
+      free_frame_count_ = frames;
+      return;
+    }
+    for (int k = 0; k < 16; ++k) tick();
+    if (cycle_ - start > write_timeout_) throw BenchAbort{std::string(table_name(address)) + " stayed busy"};
+  }
+}
+
+void Bench::clear_table_error() {
+  // ERR.TABLE_BUSY holds until it is written with 1
+  if (!(read(DPL_ERR) & DPL_ERR_TABLE_BUSY)) fail("ERR.TABLE_BUSY clear after a rejected table write");
+  write(DPL_ERR, DPL_ERR_TABLE_BUSY);
+  model_.clear_err(DPL_ERR_TABLE_BUSY);
+  uint32_t errors = read(DPL_ERR);
+  if (errors & DPL_ERR_TABLE_BUSY) fail("ERR 0x%03x after writing 1 to TABLE_BUSY", errors);
 }
 
 void Bench::write_register(uint32_t address, uint32_t data) {
@@ -398,11 +463,12 @@ void Bench::configure_planes() {
 void Bench::program() {
   uint32_t id = read(DPL_ID);
   if (id != DPL_ID_VALUE) fail("ID reads 0x%08x", id);
+  if (DPL_VERSION_VALUE != kRelease) fail("the register header gives VERSION 0x%08x, not 0x%08x", DPL_VERSION_VALUE, kRelease);
   uint32_t version = read(DPL_VERSION);
-  if (version != DPL_VERSION_VALUE) fail("VERSION reads 0x%08x, not 0x%08x", version, DPL_VERSION_VALUE);
+  if (version != kRelease) fail("VERSION reads 0x%08x, not 0x%08x", version, kRelease);
   write(DPL_VERSION, ~DPL_VERSION_VALUE);
   version = read(DPL_VERSION);
-  if (version != DPL_VERSION_VALUE) fail("VERSION reads 0x%08x after a write to it", version);
+  if (version != kRelease) fail("VERSION reads 0x%08x after a write to it", version);
 
   // Probe an unmapped address, a table window and the byte strobes
   const uint32_t unmapped = 0x0F0;
@@ -443,12 +509,14 @@ void Bench::load_defects() {
   // Write an earlier list first, so that COUNT can reach past the new entries
   const std::vector<uint32_t>& entries = scene_.defect_entries();
   const std::vector<uint32_t>& earlier = scene_.earlier_entries();
+  wait_table_free(DPL_DEFECT_WIN);
   for (size_t k = 0; k < earlier.size(); ++k) write_table(DPL_DEFECT_ENTRY(k), earlier[k]);
   load_defect_list(entries, scene_.defect_count());
 }
 
 void Bench::load_defect_list(const std::vector<uint32_t>& entries, uint32_t count) {
   // Load the list into the idle bank and turn correction on
+  wait_table_free(DPL_DEFECT_WIN);
   uint32_t bank = model_.table_bank(DPL_DEFECT_WIN);
   for (size_t k = 0; k < entries.size(); ++k) write_table(DPL_DEFECT_ENTRY(k), entries[k]);
   write_register(DPL_DPC, (options_.dpc_static ? DPL_DPC_STATIC_EN : 0) |
@@ -482,6 +550,7 @@ void Bench::select_grid(uint32_t bank) {
 
 void Bench::load_grid() {
   // Load a grid into the idle bank and select it
+  wait_table_free(DPL_CAL_WIN);
   uint32_t bank = model_.table_bank(DPL_CAL_WIN);
   std::vector<Knot> grid = draw_grid();
   for (uint32_t k = 0; k < grid.size(); ++k) write_knot(k, grid[k], 0, DPL_CAL_WORDS - 1);
@@ -516,6 +585,7 @@ void Bench::set_enable(bool enable) {
   if (control != (enable ? DPL_CTRL_ENABLE : 0u)) fail("CTRL reads 0x%08x after writing ENABLE %d", control, enable);
   model_.set_enable(enable);
   enabled_ = enable;
+  enable_cycle_ = cycle_;
   counting_ = enable;
   for (int k = 0; k < 4; ++k) tick();
   video_.set_hold(false);
@@ -539,6 +609,7 @@ void Bench::load_tone_table(uint32_t kind) { load_tone_values(tone_values(kind),
 
 void Bench::load_tone_values(const std::array<uint8_t, 256>& values, uint32_t skip) {
   // Fill the idle bank, except an entry already written, then select it
+  wait_table_free(DPL_TONE_WIN);
   uint32_t bank = model_.table_bank(DPL_TONE_WIN);
   for (uint32_t i = 0; i < 256; ++i)
     if (i != skip) write_table(DPL_TONE_ENTRY(i), values[i]);
@@ -639,7 +710,7 @@ uint32_t Bench::reload_first_address() {
 }
 
 void Bench::reload_after_commit() {
-  // Write the third table while the older frame still uses its bank
+  // Write the third table into the bank that the older frame still uses
   reload_stage_ = 2;
   const uint32_t address = reload_first_address();
   uint32_t data = 0;
@@ -657,75 +728,141 @@ void Bench::reload_after_commit() {
   // The crop appends y0 pad rows of W/4 beats after the last input beat, one beat a cycle at most,
   // so frame 1 can't leave before this cycle
   const uint64_t earliest = frame_end_cycle_ + static_cast<uint64_t>(options_.roi_y) * (options_.width / 4);
-  note("writing 0x%05x to bank %u, which frame 1 uses until at least cycle %llu", address, bank,
+  note("bank %u of the %s is used by frame 1 until at least cycle %llu", bank, table_name(address),
        static_cast<unsigned long long>(earliest));
 
-  // Send the write, then read VERSION while it waits
-  send_write(address, data, 0xF);
-  const uint64_t taken = cycle_ - 1;
-  control_.arvalid = true;
-  control_.araddr = DPL_VERSION;
-  control_.rready = true;
-  control_.bready = true;
-  bool irq_low = false;
-  uint64_t answered = 0;
-  uint64_t read_answered = 0;
-  uint64_t irq_raised = 0;
-  uint32_t waited = 0;
-  while (answered == 0 || read_answered == 0) {
-    tick();
-    const uint64_t now = cycle_ - 1;
-    if (fire_.b) {
-      answered = now;
-      control_.bready = false;
-      if (fire_.bresp != 0) fail("held write of 0x%05x answered with response %u", address, fire_.bresp);
+  // The busy bit shows the bank in use
+  const uint32_t status = read(DPL_STATUS);
+  if (cycle_ >= earliest)
+    fail("COMMIT_TAKEN handled at cycle %llu, when frame 1 may have left, so the busy bit can't be checked",
+         static_cast<unsigned long long>(cycle_));
+  else if (!(status & busy_bit(address)))
+    fail("STATUS 0x%08x shows the %s free while frame 1 uses bank %u", status, table_name(address), bank);
+  if (options_.busy_write) write_while_busy(address, data, bank);
+
+  // Poll the busy bit, then write the entry of frame 1's last row
+  poll_busy_clear(address, earliest);
+  if (options_.busy_write) {
+    clear_table_error();
+  } else {
+    send_write(address, data, 0xF);
+    const uint64_t taken = cycle_ - 1;
+    control_.bready = true;
+    for (uint32_t waited = 0; !fire_.b; ++waited) {
+      if (waited > kControlTimeout) throw BenchAbort{"write to a free bank got no response"};
+      tick();
     }
-    if (fire_.ar) control_.arvalid = false;
-    if (fire_.r) {
-      read_answered = now;
-      control_.rready = false;
-      if (fire_.rdata != DPL_VERSION_VALUE) fail("VERSION read while a table write waits is 0x%08x", fire_.rdata);
-    }
-    if (!fire_.irq) irq_low = true;
-    else if (irq_low && irq_raised == 0) irq_raised = now;
-    if (++waited > write_timeout_) throw BenchAbort{"table write after COMMIT_TAKEN got no response"};
+    control_.bready = false;
+    const uint64_t answered = cycle_ - 1;
+    note("write to free bank %u taken at cycle %llu and answered at cycle %llu", bank,
+         static_cast<unsigned long long>(taken), static_cast<unsigned long long>(answered));
+    if (fire_.bresp != kRespOkay) fail("write of 0x%05x to a free bank answered with response %u", address, fire_.bresp);
+    else model_.write_table(address, data);
+    if (answered - taken > kTableAnswerCycles)
+      fail("table write answered %llu cycles after it was taken", static_cast<unsigned long long>(answered - taken));
   }
-  control_ = ControlPins();
-  model_.write_table(address, data);
-  note("write to bank %u taken at cycle %llu and answered at cycle %llu, the VERSION read at cycle %llu", bank,
-       static_cast<unsigned long long>(taken), static_cast<unsigned long long>(answered),
-       static_cast<unsigned long long>(read_answered));
 
-  if (taken >= earliest)
-    fail("the write was taken at cycle %llu, when frame 1 may have left, so its hold can't be checked",
-         static_cast<unsigned long long>(taken));
-  else if (answered <= earliest)
-    fail("write to bank %u answered at cycle %llu, while frame 1 still used that bank", bank,
-         static_cast<unsigned long long>(answered));
-  else if (read_answered > answered)
-    fail("read issued at cycle %llu while the write waited was answered only at cycle %llu, after the write",
-         static_cast<unsigned long long>(taken), static_cast<unsigned long long>(read_answered));
-  if (irq_raised != 0 && irq_raised < answered && (read(DPL_IRQ_STATUS) & DPL_IRQ_FRAME_DONE))
-    fail("FRAME_DONE of frame 1 raised at cycle %llu, before the held write was answered at cycle %llu",
-         static_cast<unsigned long long>(irq_raised), static_cast<unsigned long long>(answered));
-
-  // Finish the third table with the source held, select it and commit
+  // Finish the third table with the source held, select it and commit. After a dropped write the
+  // entry is left out, so the bank keeps the first table's value there.
   bool held = quiesce_video();
   if (options_.reload_table == "cal") {
+    wait_table_free(address);
     for (uint32_t k = 0; k < third_grid_.size(); ++k)
       if (k != (address - DPL_CAL_WIN) / 32) write_knot(k, third_grid_[k], 0, DPL_CAL_WORDS - 1);
     select_grid(bank);
   } else if (options_.reload_table == "tone") {
     load_tone_values(third_tone_, (address - DPL_TONE_WIN) / 4);
   } else {
+    wait_table_free(address);
     std::vector<uint32_t> rest(third_list_.begin() + 1, third_list_.end());
     for (size_t k = 0; k < rest.size(); ++k) write_table(DPL_DEFECT_ENTRY(k + 1), rest[k]);
     write_register(DPL_DPC, DPL_DPC_STATIC_EN | (bank ? DPL_DPC_BANK : 0) |
                                 static_cast<uint32_t>(third_list_.size()) << DPL_DPC_COUNT_SHIFT);
   }
-  note("third %s table loaded into bank %u and committed", options_.reload_table.c_str(), bank);
+  note("third %s table loaded into bank %u and committed%s", options_.reload_table.c_str(), bank,
+       options_.busy_write ? ", without the dropped entry" : "");
   commit();
   video_.set_hold(held);
+}
+
+void Bench::write_while_busy(uint32_t address, uint32_t data, uint32_t bank) {
+  // Send the write with a VERSION read beside it; the write is dropped with SLVERR at once
+  send_write(address, data, 0xF);
+  const uint64_t taken = cycle_ - 1;
+  control_.arvalid = true;
+  control_.araddr = DPL_VERSION;
+  control_.rready = true;
+  control_.bready = true;
+  uint64_t answered = 0;
+  uint32_t response = 0;
+  bool read_answered = false;
+  for (uint32_t waited = 0; answered == 0 || !read_answered; ++waited) {
+    if (waited > kControlTimeout) throw BenchAbort{"write to a busy bank got no response"};
+    tick();
+    if (fire_.b) {
+      answered = cycle_ - 1;
+      response = fire_.bresp;
+      control_.bready = false;
+    }
+    if (fire_.ar) control_.arvalid = false;
+    if (fire_.r) {
+      read_answered = true;
+      control_.rready = false;
+      if (fire_.rdata != kRelease) fail("VERSION read beside a write to a busy bank is 0x%08x", fire_.rdata);
+    }
+  }
+  control_ = ControlPins();
+  note("write of 0x%05x to busy bank %u taken at cycle %llu and answered at cycle %llu with response %u", address,
+       bank, static_cast<unsigned long long>(taken), static_cast<unsigned long long>(answered), response);
+  if (response != kRespSlverr) fail("write of 0x%05x to busy bank %u answered with response %u, not SLVERR", address,
+                                    bank, response);
+  if (answered - taken > kTableAnswerCycles)
+    fail("write to a busy bank answered %llu cycles after it was taken", static_cast<unsigned long long>(answered - taken));
+  model_.reject_table_write();
+
+  // The error bit is set, with the code and frame in ERR_FIRST
+  const uint32_t errors = read(DPL_ERR);
+  if (errors != model_.err_bits()) fail("ERR 0x%03x after the dropped write, the model 0x%03x", errors, model_.err_bits());
+  const uint32_t first = read(DPL_ERR_FIRST);
+  if (first != model_.err_first()) fail("ERR_FIRST 0x%08x after the dropped write, the model 0x%08x", first,
+                                        model_.err_first());
+}
+
+uint64_t Bench::poll_busy_clear(uint32_t address, uint64_t earliest) {
+  // The bit must hold while frame 1 can still be in the pipeline, and clear before its FRAME_DONE
+  const uint64_t start = cycle_;
+  for (;;) {
+    const bool irq_before = top_->irq;
+    const uint32_t status = read(DPL_STATUS);
+    if (!(status & busy_bit(address))) break;
+    if (irq_before && (read(DPL_IRQ_STATUS) & DPL_IRQ_FRAME_DONE))
+      fail("FRAME_DONE raised while STATUS 0x%08x still shows the %s busy", status, table_name(address));
+    for (int k = 0; k < 8; ++k) tick();
+    if (cycle_ - start > write_timeout_) throw BenchAbort{std::string(table_name(address)) + " stayed busy"};
+  }
+  const uint64_t cleared = cycle_ - 1;
+  note("%s free at cycle %llu", table_name(address), static_cast<unsigned long long>(cleared));
+  if (cleared <= earliest)
+    fail("the %s read free at cycle %llu, while frame 1 still used it", table_name(address),
+         static_cast<unsigned long long>(cleared));
+  if (options_.busy_write && !(read(DPL_ERR) & DPL_ERR_TABLE_BUSY))
+    fail("ERR.TABLE_BUSY cleared by itself while the older frame drained");
+  return cleared;
+}
+
+uint64_t Bench::sweep_offset() const {
+  return 1 + static_cast<uint64_t>(sweep_resets_) * options_.reset_sweep;
+}
+
+bool Bench::sweep_armed() const {
+  // A frame taken whole since the last enable, whose drain still has a sweep point ahead
+  return options_.reset_sweep > 0 && drain_window_ > 0 && sweep_offset() <= drain_window_ &&
+         enabled_ && frame_sof_cycle_ > enable_cycle_;
+}
+
+bool Bench::sweep_reset_due() {
+  // The reset's first cycle falls the next sweep offset after the frame's last input beat
+  return sweep_armed() && frame_end_cycle_ > frame_sof_cycle_ && cycle_ - frame_end_cycle_ >= sweep_offset();
 }
 
 void Bench::handle_irq() {
@@ -758,6 +895,14 @@ void Bench::on_frame_done() {
   }
   if (!found && number != last_done_) fail("block reports frame %u done, which the model has not finished", number);
   last_done_ = number;
+
+  // Measure the drain of the clean first frame, from its last input beat to its last write
+  if (options_.reset_sweep > 0 && drain_window_ == 0 && number == 1) {
+    drain_window_ = memory_.last_beat_cycle() > frame_end_cycle_ ? memory_.last_beat_cycle() - frame_end_cycle_ : 0;
+    note("frame 1 drained in %llu cycles from its last input beat to its last write; the reset sweeps them in "
+         "steps of %u", static_cast<unsigned long long>(drain_window_), options_.reset_sweep);
+    if (drain_window_ == 0) fail("frame 1 wrote nothing after its last input beat, so the drain can't be swept");
+  }
   if (options_.stats) read_stats();
 
   // Geometry errors recorded so far must be ones the model expects
@@ -1424,7 +1569,9 @@ int Bench::run() {
     bool shadow_written = false;
     while (!video_.done()) {
       tick();
-      if (top_->irq) handle_irq();
+      // Leave interrupts alone while a swept reset is due, so that it lands on its cycle
+      bool sweep_due = options_.reset_sweep > 0 && sweep_reset_due();
+      if (top_->irq && !sweep_armed()) handle_irq();
       uint32_t frame = video_.frame_index();
       uint32_t line = video_.line_index();
       bool busy = video_.presenting();
@@ -1444,18 +1591,25 @@ int Bench::run() {
       if (options_.reset_drain >= 0)
         reset_due = !busy && frame == 0 && video_.beat().eol && line + 1 == options_.height &&
                     drained++ == options_.reset_drain;
-      if (options_.reset_mid && !was_reset && reset_due) {
+      if (options_.reset_sweep > 0) reset_due = sweep_due;
+      if (options_.reset_mid && (!was_reset || options_.reset_sweep > 0) && reset_due) {
         was_reset = true;
-        note("reset in line %u of frame 0 with %u bursts outstanding", line, memory_.outstanding());
+        if (options_.reset_sweep > 0)
+          note("reset %llu cycles after the last input beat of a frame with %u bursts outstanding (sweep point %u)",
+               static_cast<unsigned long long>(cycle_ - frame_end_cycle_), memory_.outstanding(), sweep_resets_++);
+        else
+          note("reset in line %u of frame 0 with %u bursts outstanding", line, memory_.outstanding());
         reset_block(options_.reset_cycles ? options_.reset_cycles : 3 + static_cast<uint32_t>(random_.range(0, 5)));
         program();
         commit();
         set_enable(true);
 
-        // Frames sent while the tables reloaded were dropped by the disabled block, so send one more
-        if (video_.frames_unstarted() == 0) {
-          video_.add_frames(1);
-          note("one frame added, because every frame after the reset passed while the block was disabled");
+        // Frames sent while the tables reloaded were dropped by the disabled block, so send one more, and
+        // keep two in hand while the sweep goes on
+        const uint32_t wanted = options_.reset_sweep > 0 && sweep_offset() <= drain_window_ ? 2 : 1;
+        if (video_.frames_unstarted() < wanted) {
+          video_.add_frames(wanted - video_.frames_unstarted());
+          note("frames added, because the frames after the reset passed while the block was disabled");
         }
       }
       if (options_.write_no_commit && busy && frame == 0 && line == options_.height / 2 && !shadow_written) {
@@ -1485,6 +1639,9 @@ int Bench::run() {
 
     // A mid-run event that never happened leaves its checks undone
     if (options_.reset_mid && !was_reset) fail("the reset was never applied (the source left no room for it)");
+    if (options_.reset_sweep > 0 && (drain_window_ == 0 || sweep_offset() <= drain_window_))
+      fail("the reset sweep ended at %llu of %llu cycles after the last input beat",
+           static_cast<unsigned long long>(sweep_offset()), static_cast<unsigned long long>(drain_window_));
     if (options_.disable_mid && !disabled) fail("CTRL.ENABLE was never cleared in mid-frame");
     if (options_.write_no_commit && !shadow_written) fail("the shadow registers were never written without a commit");
     if (options_.commit_last_line && committed.empty()) fail("no commit was written during a last line");

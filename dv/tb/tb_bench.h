@@ -87,9 +87,12 @@ class Bench {
   // AXI4-Lite master
   uint32_t read(uint32_t address);
   void write(uint32_t address, uint32_t data, uint32_t strobes = 0xF);
+  uint32_t write_response(uint32_t address, uint32_t data, uint32_t strobes);
   void send_write(uint32_t address, uint32_t data, uint32_t strobes);
   void write_register(uint32_t address, uint32_t data);
   void write_table(uint32_t address, uint32_t data);
+  void wait_table_free(uint32_t address);
+  void clear_table_error();
 
   // Firmware
   void reset_block(uint32_t cycles);
@@ -118,6 +121,13 @@ class Bench {
   void reload_before_commit();
   void reload_after_commit();
   uint32_t reload_first_address();
+  void write_while_busy(uint32_t address, uint32_t data, uint32_t bank);
+  uint64_t poll_busy_clear(uint32_t address, uint64_t earliest);
+
+  // Reset at a point swept over the drain of successive frames
+  bool sweep_reset_due();
+  bool sweep_armed() const;
+  uint64_t sweep_offset() const;
 
   // Frame checks
   void check_frame(const DplFrameOut& frame);
@@ -157,6 +167,7 @@ class Bench {
   uint64_t cycle_ = 0;
   uint64_t last_progress_ = 0;
   uint64_t write_timeout_ = 0;
+  uint32_t free_frame_count_ = 0;
 
   // Table reload after a commit
   uint32_t reload_stage_ = 0;
@@ -165,6 +176,12 @@ class Bench {
   std::vector<Knot> third_grid_;
   std::vector<uint32_t> third_list_;
   std::array<uint8_t, 256> third_tone_{};
+
+  // Reset sweep over the drain window
+  uint64_t drain_window_ = 0;
+  uint32_t sweep_resets_ = 0;
+  uint64_t enable_cycle_ = 0;
+  uint64_t frame_sof_cycle_ = 0;
 
   // Frames
   std::deque<DplFrameOut> pending_;

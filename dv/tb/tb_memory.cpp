@@ -164,6 +164,7 @@ bool Memory::sample(const MemInputs& in, const MemOutputs& out, uint64_t cycle) 
   // Data channel
   if (in.wvalid && out.wready) {
     progress = true;
+    last_beat_cycle_ = cycle;
     if (waiting_.empty()) {
       fail("W beat before its AW transfer");
     } else {

@@ -86,6 +86,7 @@ class Memory {
   uint32_t max_outstanding() const { return max_outstanding_; }
   const std::vector<std::string>& errors() const { return errors_; }
   uint64_t bursts() const { return burst_total_; }
+  uint64_t last_beat_cycle() const { return last_beat_cycle_; }
 
  private:
   struct Page {
@@ -114,5 +115,6 @@ class Memory {
   uint32_t error_burst_ = 0;
   bool error_sent_ = false;
   uint64_t burst_total_ = 0;
+  uint64_t last_beat_cycle_ = 0;
   std::vector<std::string> errors_;
 };

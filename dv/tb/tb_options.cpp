@@ -63,7 +63,13 @@ std::string contradiction(const Options& options, const std::vector<std::string>
     if (options.reload_table == "tone" &&
         std::find(options.planes.begin(), options.planes.end(), DPL_FMT_RGB) == options.planes.end())
       return "--reload-after-commit tone needs an rgb plane";
+    if (options.busy_write && options.reload_table == "defect")
+      return "--busy-write leaves one entry of the third list unwritten, which would unsort a defect list";
   }
+  if (options.busy_write && options.reload_table.empty()) return "--busy-write needs --reload-after-commit";
+  if (options.reset_sweep > 0 && options.reset_drain >= 0) return "--reset-sweep and --reset-drain both place the reset";
+  if (options.reset_sweep > 0 && options.frames < 2)
+    return "--reset-sweep measures the drain on a clean first frame, so it needs --frames 2 or more";
   if (options.reset_mid && events > 1)
     return "--reset-mid discards the bookkeeping of the other mid-run event; give it alone";
   if (options.err_resp && options.reset_mid) return "--err-resp is forgotten by the memory model at --reset-mid";
@@ -140,6 +146,7 @@ bool parse_options(int argc, char** argv, Options& options) {
     if (name == "--reset-mid") { options.reset_mid = true; continue; }
     if (name == "--no-planes") { options.no_planes = true; continue; }
     if (name == "--stats") { options.stats = true; continue; }
+    if (name == "--busy-write") { options.busy_write = true; continue; }
 
     if (i + 1 >= argc) {
       std::fprintf(stderr, "dpl_tb: option %s needs a value\n", name.c_str());
@@ -259,6 +266,9 @@ bool parse_options(int argc, char** argv, Options& options) {
       uint32_t cycles = 0;
       ok = to_uint(value, cycles);
       options.reset_drain = static_cast<int>(cycles);
+      options.reset_mid = true;
+    } else if (name == "--reset-sweep") {
+      ok = to_uint(value, options.reset_sweep) && options.reset_sweep >= 1;
       options.reset_mid = true;
     } else if (name == "--tone") {
       if (value == "ramp") options.tone = 0;

@@ -58,6 +58,7 @@ struct Options {
   uint32_t reset_cycles = 0;
   bool reset_mid = false;
   int reset_drain = -1;
+  uint32_t reset_sweep = 0;
   double expect_accept = -1.0;
   double expect_latency_lines = -1.0;
   uint64_t watchdog = 200000;
@@ -69,6 +70,7 @@ struct Options {
   int fault_line = -1;
   uint32_t fault_beats = 0;
   std::string reload_table;
+  bool busy_write = false;
 
   // Set when the command line asks for something the harness can't check
   std::string refusal;

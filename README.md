@@ -1,4 +1,4 @@
-# Dipolog-ISP 1.0
+# Dipolog-ISP 1.1
 
 Dipolog-ISP is a polarization image signal processor for sensors with a 2×2
 micropolarizer mosaic. It takes four pixels a clock of RAW8, RAW10 or RAW12
@@ -16,7 +16,7 @@ AXI4 write master. Firmware controls it over AXI4-Lite.
  s_axil ◄──► dpl_reg: shadow and active registers, table windows, statistics read-out, irq
 ```
 
-This is release 1.0 (`VERSION` reads 0x00010000). The specification is
+This is release 1.1 (`VERSION` reads 0x00010001). The specification is
 [doc/interface.rst](doc/interface.rst). The register header for software is
 [sw/dpl_regs.h](sw/dpl_regs.h).
 
@@ -59,9 +59,10 @@ This is release 1.0 (`VERSION` reads 0x00010000). The specification is
 - Flow control on every beat that enters the pipeline, input or pad, so no
   plane FIFO overflows whatever the ROI and the memory's pace.
 - AXI4-Lite registers with a shadow set committed at the start of a frame,
-  table windows that write a bank no frame in the pipeline uses (a write
-  waits while a draining frame still uses it), a version register and a
-  level interrupt.
+  table windows that write a bank no frame in the pipeline uses (`STATUS`
+  shows each table's bank busy while a draining frame still uses it, and a
+  write to a busy bank is answered at once with `SLVERR` and dropped), a
+  version register and a level interrupt.
 
 ## Build and test
 
@@ -228,11 +229,8 @@ hang in the specified range of operation.
   equivalent by reasoning (rows 8 and 26, with their reasons in the table),
   and two are proved equivalent by `make formal-mutant-25` and
   `make formal-mutant-28`, which `make mutants` runs. The proof of row 28
-  still uses the statistics unit's earlier bank width of 3, where the unit
-  now uses 2. The case `reset_frame_drain` kills row 12 only when the reset
-  falls within three cycles of a frame's last beat leaving the map
-  (`--reset-drain 154`), so it must be retuned when the calibration,
-  polarization or map latency changes.
+  runs on the statistics accumulator with the shipped sizes, which the
+  target checks against `rtl/dpl_sts.v` before it proves.
 - Edge mode, as specified, interpolates across an edge where polarization
   changes: on a vertical edge that steps DoLP and AoLP its AoLP RMS error is
   43.9° against 2.5° for bilinear, it clamps DoLP on up to 297 pixels of a
@@ -250,12 +248,18 @@ hang in the specified range of operation.
   cycles, because the pad tail and the next line's dropped beats share a
   cycle. That is 0.075 % of the input rate at W = 5,328 and about 6 % at
   W = 64.
-- A table write that meets a bank swap waits until the older frame has left
-  the pipeline, about y0 + 4 line periods, or about 20 ms at the largest
-  frame with a large y0. An interconnect with a write timeout could fire
-  first. Firmware that writes a bank only after FRAME_DONE of the last frame
-  that used it never waits. Defect list writes wait by the same rule,
-  although the older frame's walk has already ended.
+- A table bank stays busy until the older frame has left the pipeline,
+  about y0 + 4 line periods, or about 20 ms at the largest frame with a
+  large y0. A write in that time is dropped with `SLVERR`, so firmware polls
+  the busy bit or writes only after FRAME_DONE of the last frame that used
+  the bank. The defect list stays busy by the same rule, although the older
+  frame's walk has already ended.
+- The synthesis, layout, netlist and coverage figures above were measured
+  on release 1.0. Release 1.1 changes only the register block (busy bits,
+  `SLVERR` and `ERR.TABLE_BUSY`). It has passed `make lint`, `make elab` and
+  `make test`, but it has not been synthesized, laid out, proved equivalent
+  or measured for coverage again, and no cover point of the test plan counts
+  a dropped table write yet.
 - No case changes the enabled planes while an older frame drains under slow
   memory. The space signal counts every plane FIFO, and the FIFO overflow
   assertion runs in every case.
@@ -286,6 +290,7 @@ hang in the specified range of operation.
   event, aims `--err-resp` at frames 1 to 3 only, and skips the whole frame
   in the check against the true Stokes values when geometry padding falls
   inside the real area. The random draw does not use
-  `--reload-after-commit` or the `kept` defect pattern.
+  `--reload-after-commit`, `--busy-write`, `--reset-sweep` or the `kept`
+  defect pattern.
 - Reserved `FORMAT.LAYOUT` values (not a permutation) keep the geometry and
   the writes, but the plane values are undefined.
