@@ -178,7 +178,10 @@ The first code recorded since ``ERR`` was last all zero is kept in
 ``ERR_FIRST`` with the number of the frame open at that time (or of the
 last frame started, between frames), so codes 3 and 4 recorded at a start
 of frame carry the number of the frame that it cuts short. Codes recorded in one cycle are taken
-in increasing order.
+in increasing order. Codes 3 and 4 of an early start of frame are recorded
+in the cycle in which the front end first sees that beat and starts the
+padding, so a later disable or the wait at the barrier does not change
+them.
 
 A padded pixel is a pixel of value zero with neither flag. A ``tuser`` beat
 that starts a frame also starts its first line. Lines whose ``tlast`` comes
@@ -550,8 +553,12 @@ the cycle after the bit sets.
 Performance
 -----------
 
-Performance is stated for frames of 64 lines of 5,328 pixels, counting the
-cycles in which ``s_axis_video_tvalid`` is high and the input is accepted.
+Performance is stated for one frame of 64 lines of 5,328 pixels, or for
+frames that each follow at least four lines of vertical blanking, counting
+the cycles in which ``s_axis_video_tvalid`` is high and the input is
+accepted. Without that blanking a start of frame waits at the barrier for
+the previous frame's flush, which costs about 5 % of the input rate at this
+size and adds the wait to the latency of the new frame's first lines.
 
 .. list-table::
    :header-rows: 1
