@@ -53,8 +53,8 @@
 // Cycles from a beat entering each unit to its result leaving it
 `define DPL_CPD_FE_LATENCY 2
 `define DPL_CPD_WIN_LATENCY 4
-`define DPL_CPD_INTERP_LATENCY 6
+`define DPL_CPD_INTERP_LATENCY 3
 `define DPL_CPD_STOKES_LATENCY 4
-`define DPL_CPD_PACK_LATENCY 2
+`define DPL_CPD_PACK_LATENCY 1
 
 `endif
