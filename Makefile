@@ -16,9 +16,16 @@ include dv/unit/sts.mk
 include dv/unit/sram.mk
 include dv/quality/quality.mk
 include formal/formal.mk
+include formal/cpd_mutants.mk
 include tools/gl.mk
+include dv/cpd/cpd.mk
+include dv/cpd/model/model.mk
+include dv/cpd/unit/win.mk
+include dv/cpd/unit/interp.mk
+include dv/cpd/coverage.mk
+include formal/cpd.mk
 
-.PHONY: all lint elab test harness synth coverage formal mutants clean
+.PHONY: all lint elab test cpd-test harness synth coverage formal mutants cpd-mutants clean
 
 all: lint test elab
 
@@ -26,12 +33,23 @@ all: lint test elab
 lint:
 	sh scripts/lint.sh
 
-# Model checks, unit testbenches, then the top-level suite
-test: model-check sram-unit dms-unit pol-unit dma-unit sts-unit suite random-short
+# Model checks, unit testbenches, then the top-level suites of both blocks
+test: model-check sram-unit dms-unit pol-unit dma-unit sts-unit suite random-short cpd-test
+
+# The color-polarization demosaic alone
+cpd-test: cpd-model-check cpd-win-unit cpd-interp-unit cpd-suite cpd-random-short
+
+# Coverage and proofs of both blocks
+coverage: cpd-coverage
+formal: formal-cpd
 
 # Draw nothing, run every row of the mutant table
 mutants:
 	python3 scripts/mutants.py run --jobs $(JOBS)
+
+# The same for the color-polarization demosaic's own table
+cpd-mutants:
+	python3 scripts/mutants.py run --block cpd --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD) obj_dir

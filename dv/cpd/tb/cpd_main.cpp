@@ -26,14 +26,10 @@ int main(int argc, char** argv) {
   context->commandArgs(argc, argv);
   context->randSeed(static_cast<int>(options.seed & 0x7FFFFFFF));
 
-  int result = 0;
-  {
-    CpdBench bench(options, context.get());
-    result = bench.run();
-  }
-
+  // Write coverage counts while the model still exists, named by +verilator+coverage+file+FILE
+  CpdBench bench(options, context.get());
+  int result = bench.run();
 #if VM_COVERAGE
-  // Write coverage counts, named by +verilator+coverage+file+FILE
   context->coveragep()->write();
 #endif
   return result;
