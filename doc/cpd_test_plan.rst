@@ -109,3 +109,194 @@ Every component and flag must agree exactly. You run it as::
 It prints a line per few cases and closes with ``N passed, M failed``. It
 fails on any mismatch, on a self-test failure, and when the dump program
 is missing or does not run.
+
+Cover points
+------------
+
+``make cpd-coverage`` builds the harness with Verilator line and user
+coverage in ``build/cpd/coverage/``, runs ``dv/cpd/tests/suite.txt`` with
+one coverage file for each case, merges the files and runs
+``dv/coverage/report.py`` on them. The report counts the ``dpl_cpd_*``
+files of ``rtl/dpl_cpd.f`` and the shared primitives that they
+instantiate (``dpl_skid``, ``dpl_fifo``, ``dpl_sram_sp`` and, inside the
+FIFO, ``dpl_sram_1r1w``). It fails when their line or branch coverage is
+below 90 %, when a cover point below is missed, when a suite case fails
+outside the known issues, or when a file it needs can't be read. Lines left
+out are listed with their reasons in ``dv/cpd/coverage/exclusions.txt``,
+and an entry that no longer matches a measured line fails the report.
+
+The report also compares the count of ``c_frame_done`` in each case's
+coverage file with the number of frames that the case's log reports as
+done, and fails on any difference. Counters read after the model has been
+freed hold stale values that look like hits, and this comparison is what
+catches them.
+
+The cover points are ``cover property`` statements in
+``dv/cpd/checkers/dpl_cpd_cover.sv``, bound to ``dpl_cpd_top``. They see its
+ports and the wires between its units, and a few signals inside the
+register unit and the geometry checker (the commit decode, the pending
+flag, the input register slice and the checker's state, row and barrier).
+Settings are sampled on the front end's first beat of a frame, once the
+frame has loaded its set. The output side takes each frame's mode and
+height from a queue filled at the start of frame, because a small
+superpixel frame can sit whole in the output FIFO while the next frame has
+already loaded its own set. Each point must be hit at least once, and the
+suite case named is one that reaches it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 46 22
+
+   * - Name
+     - Count
+     - Meaning
+     - Suite case
+   * - ``c_mode_bilinear``
+     - 1
+     - a bilinear frame
+     - ``req_malus_5328``
+   * - ``c_mode_super``
+     - 1
+     - a superpixel frame
+     - ``perf_super_ready``
+   * - ``c_bits_8``
+     - 1
+     - a frame of RAW8 input
+     - ``order_grbg_b``
+   * - ``c_bits_10``
+     - 1
+     - a frame of RAW10 input
+     - ``order_grbg_a``
+   * - ``c_bits_12``
+     - 1
+     - a frame of RAW12 input
+     - ``req_malus_5328``
+   * - ``c_bits_reserved``
+     - 1
+     - a frame with the reserved ``FORMAT.BITS`` code, which acts as 12
+     - ``bits_reserved``
+   * - ``c_size_min``
+     - 1
+     - a frame of 64×8 pixels
+     - ``size_w64_h8_super``
+   * - ``c_width_max``
+     - 1
+     - a frame 5,376 pixels wide
+     - ``size_w5376_h8``
+   * - ``c_height_max``
+     - 1
+     - a frame 8,192 lines high
+     - ``size_h8192``
+   * - ``c_super_rows_past_h``
+     - 1
+     - a superpixel frame whose height is not a multiple of 4, so its last
+       blocks take rows past H by the border rule
+     - ``size_w68_h11_super``
+   * - ``c_geom_short_line``
+     - 1
+     - geometry code 1 (``SHORT_LINE``) recorded
+     - ``fault_short``
+   * - ``c_geom_long_line``
+     - 1
+     - geometry code 2 (``LONG_LINE``) recorded
+     - ``fault_long``
+   * - ``c_geom_missing_eol``
+     - 1
+     - geometry code 3 (``MISSING_EOL``) recorded
+     - ``fault_noeol``
+   * - ``c_geom_early_sof``
+     - 1
+     - geometry code 4 (``EARLY_SOF``) recorded
+     - ``fault_early``
+   * - ``c_geom_extra_lines``
+     - 1
+     - geometry code 5 (``EXTRA_LINES``) recorded
+     - ``fault_extra``
+   * - ``c_geom_no_sof``
+     - 1
+     - geometry code 6 (``NO_SOF``) recorded
+     - ``fault_nosof``
+   * - ``c_early_sof_pending``
+     - 1
+     - an early start of frame recorded while a commit is pending
+     - ``early_commit``
+   * - ``c_commit_taken``
+     - 1
+     - a frame takes the committed shadow set
+     - ``commit_last_line``
+   * - ``c_commit_last_line``
+     - 1
+     - ``COMMIT`` written while the front end handles the last line of a frame
+     - ``commit_last_line``
+   * - ``c_disable_mid_frame``
+     - 1
+     - ``CTRL.ENABLE`` cleared while a frame is open in the front end
+     - ``disable_mid``
+   * - ``c_enable_mid_stream``
+     - 1
+     - a beat other than a start of frame dropped after ``CTRL.ENABLE`` is set
+     - ``enable_mid``
+   * - ``c_barrier_hold``
+     - 1
+     - a start-of-frame beat held in the input register slice by the frame
+       barrier
+     - ``odd_beats_bilinear``
+   * - ``c_odd_lines_back_to_back``
+     - 1
+     - a line of an odd number of beats followed in the next cycle by an input
+       beat
+     - ``odd_beats_bilinear``
+   * - ``c_input_stall``
+     - 1
+     - ``s_axis_video_tvalid`` high with ``s_axis_video_tready`` low
+     - ``perf_bilinear_ready60``
+   * - ``c_space_ok_threshold``
+     - 1
+     - the output FIFO reaches the admission threshold, so ``space_ok`` falls
+     - ``out_long_stalls``
+   * - ``c_out_stall_last_line``
+     - 1
+     - ``m_axis_stokes_tvalid`` high with ``_tready`` low on the last output
+       line of a frame
+     - ``req_malus_5328``
+   * - ``c_super_last_beat_1``
+     - 1
+     - a superpixel line ending on a beat of one pixel (W/4 mod 4 = 1)
+     - ``size_w68_h11_super``
+   * - ``c_super_last_beat_2``
+     - 1
+     - a superpixel line ending on a beat of two pixels (W/4 mod 4 = 2)
+     - none yet (W = 72 in superpixel mode reaches it)
+   * - ``c_super_last_beat_3``
+     - 1
+     - a superpixel line ending on a beat of three pixels (W/4 mod 4 = 3)
+     - ``odd_beats_super``
+   * - ``c_super_last_beat_4``
+     - 1
+     - a superpixel line ending on a full beat
+     - ``perf_super_ready``
+   * - ``c_out_saturated``
+     - 1
+     - an output pixel with its saturated flag
+     - ``saturated_patches``
+   * - ``c_out_black_clamped``
+     - 1
+     - an output pixel with its black-clamped flag
+     - ``saturated_black``
+   * - ``c_out_saturated_and_clamped``
+     - 1
+     - an output pixel with both flags
+     - ``saturated_black``
+   * - ``c_reset_mid_frame``
+     - 1
+     - ``aresetn`` low while a frame is open in the front end or a beat waits
+       in the pipeline or the output FIFO
+     - ``reset_mid``
+   * - ``c_frame_done``
+     - 1
+     - the last beat of a frame taken at the output
+     - every case
+   * - ``c_irq``
+     - 1
+     - ``irq`` rises
+     - every case

@@ -12,7 +12,6 @@ SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed(?:, (\d+) known)?$", re.MULTI
 PLAN_ROW = re.compile(r"^\s*\* - ``(c_\w+)``\s*$")
 PLAN_COUNT = re.compile(r"^\s*- (\d+)\s*$")
 DATA_LINE = re.compile(r"^C '(.*)' (\d+)$")
-COVER_PAGE = "v_user/dpl_cover"
 
 
 class Checks:
@@ -71,8 +70,12 @@ def read_units(top_list):
     # Map each RTL file to the file list that builds its unit
     units = {}
     folder = os.path.dirname(top_list)
+    top_name = os.path.basename(top_list)[: -len(".f")]
+    # A block's own files listed in its top list take their unit from the name (dpl_cpd_fe_geom.v is fe)
+    own_prefix = top_name + "_"
 
     built = set()
+    shared = set()
 
     def walk(path, unit):
         with open(path, encoding="utf-8") as listing:
@@ -85,8 +88,15 @@ def read_units(top_list):
                     name = os.path.basename(child)[: -len(".f")]
                     walk(child, name.replace("dpl_", "") if name != "dpl_top" else "top")
                 else:
-                    units[os.path.normpath(text)] = unit
-                    built.add(os.path.normpath(text))
+                    file_name = os.path.normpath(text)
+                    base = os.path.basename(file_name)[: -len(".v")]
+                    if path == top_list and base.startswith(own_prefix):
+                        units[file_name] = base[len(own_prefix):].split("_")[0]
+                    else:
+                        units[file_name] = unit
+                    if path != top_list:
+                        shared.add(file_name)
+                    built.add(file_name)
 
     walk(top_list, "top")
     for name in sorted(os.listdir(folder)):
@@ -97,7 +107,17 @@ def read_units(top_list):
                     text = text.strip()
                     if text.endswith(".v") and not text.startswith("-"):
                         units.setdefault(os.path.normpath(text), unit)
-    return units, built
+    return units, built, shared
+
+
+def instantiated(module, files):
+    # Look for an instance of the module in the other files
+    pattern = re.compile(rf"^\s*{re.escape(module)}\s*(#|\w)", re.MULTILINE)
+    for file_name in files:
+        with open(file_name, encoding="utf-8") as source:
+            if pattern.search(source.read()):
+                return True
+    return False
 
 
 def read_exclusions(path, checks):
@@ -155,6 +175,38 @@ def read_plan(path, checks):
     return plan
 
 
+def check_tallies(tallies, data_dir, log_dir, cover_page, checks):
+    # Compare a cover point's count in each case with the count that the case's log prints
+    # A harness that writes its coverage file after freeing the model writes stale counters, and this
+    # catches it, since no other check can tell a stale count from a real one.
+    data_files = sorted(name for name in os.listdir(data_dir) if name.endswith(".dat")) \
+        if os.path.isdir(data_dir) else []
+    checks.record(bool(data_files), f"{len(data_files)} case coverage files in {data_dir}")
+    for tally in tallies:
+        name, _, pattern = tally.partition("=")
+        try:
+            expression = re.compile(pattern, re.MULTILINE)
+        except re.error as error:
+            checks.record(False, f"--tally {tally}: bad pattern ({error})")
+            continue
+        mismatched = []
+        for data_name in data_files:
+            case = data_name[: -len(".dat")]
+            points, problems = read_points(os.path.join(data_dir, data_name))
+            counted = sum(point["count"] for point in points
+                          if point.get("page") == cover_page and point.get("o") == name)
+            try:
+                with open(os.path.join(log_dir, case + ".log"), encoding="utf-8", errors="replace") as log:
+                    match = expression.search(log.read())
+            except OSError:
+                match = None
+            if problems or not match or int(match.group(1)) != counted:
+                mismatched.append(f"{case} ({counted} against {match.group(1) if match else 'no count in its log'})")
+        checks.record(bool(data_files) and not mismatched,
+                      f"{name} agrees with the case logs in {len(data_files) - len(mismatched)} of {len(data_files)} cases"
+                      + (f", not in {', '.join(mismatched[:4])}" if mismatched else ""))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--data", required=True)
@@ -164,8 +216,18 @@ def main():
     parser.add_argument("--rtl", default="rtl")
     parser.add_argument("--top-list", default="rtl/dpl_top.f")
     parser.add_argument("--uncovered", default=None, help="write the uncovered lines and branches here")
+    parser.add_argument("--cover-module", default="dpl_cover", help="module that holds the plan's cover points")
+    parser.add_argument("--listed-only", action="store_true",
+                        help="measure only the files of the top list, and the shared ones that the block instantiates")
+    parser.add_argument("--skip-list", action="append", default=[],
+                        help="leave out the files named directly in this list (another block's)")
+    parser.add_argument("--tally", action="append", default=[],
+                        help="POINT=PATTERN: the point's count in each case file equals the number PATTERN takes from its log")
+    parser.add_argument("--case-data", default=None, help="folder of the per-case coverage files, for --tally")
+    parser.add_argument("--case-logs", default=None, help="folder of the per-case logs, for --tally")
     args = parser.parse_args()
     checks = Checks()
+    cover_page = f"v_user/{args.cover_module}"
 
     # Read the suite's own result
     print(f"coverage: reading {args.suite_log}", flush=True)
@@ -200,7 +262,7 @@ def main():
     for point in points:
         kind = point.get("t", "")
         page = point.get("page", "")
-        if page == COVER_PAGE:
+        if page == cover_page:
             covers[(point.get("h", ""), point.get("o", ""))] += point["count"]
             continue
         if kind not in ("line", "branch") and not page.startswith(("v_line", "v_branch")):
@@ -225,6 +287,10 @@ def main():
             sources[file_name] = []
 
     exclusions = read_exclusions(args.exclusions, checks)
+    print(f"coverage: {len(exclusions)} exclusions in {args.exclusions}", flush=True)
+    for where, file_name, lines, pattern, reason in exclusions:
+        scope = f"re:{pattern.pattern}" if pattern is not None else f"{lines.start}-{lines.stop - 1}"
+        print(f"  {file_name} {scope}: {reason}", flush=True)
     used = set()
 
     def excluded(file_name, line):
@@ -259,8 +325,26 @@ def main():
         checks.record(where in used, f"{where}: exclusion matches a measured line")
 
     # Gather figures per file and per unit
-    units, built = read_units(args.top_list)
+    units, built, shared = read_units(args.top_list)
     rtl_files = sorted(os.path.join(rtl_root, name) for name in os.listdir(rtl_root) if name.endswith(".v"))
+    skipped = set()
+    for listing in args.skip_list:
+        try:
+            with open(listing, encoding="utf-8") as names:
+                skipped.update(os.path.normpath(text.strip()) for text in names
+                               if text.strip().endswith(".v") and not text.strip().startswith("-"))
+        except OSError as error:
+            checks.record(False, f"cannot read {listing} ({error})")
+    rtl_files = [file_name for file_name in rtl_files if file_name not in skipped or file_name in built]
+    if args.listed_only:
+        rtl_files = [file_name for file_name in rtl_files if file_name in built]
+        own = [file_name for file_name in rtl_files if file_name not in shared]
+        for file_name in [name for name in rtl_files if name in shared and name not in measured]:
+            module = os.path.basename(file_name)[: -len(".v")]
+            if not instantiated(module, [name for name in rtl_files if name != file_name]):
+                print(f"coverage: {file_name} is in the list but no file of the block instantiates it", flush=True)
+                rtl_files.remove(file_name)
+        checks.record(bool(own), f"{len(own)} files of the block's own list in {args.top_list}")
     unit_figures = defaultdict(lambda: [0, 0, 0, 0])
     rows = []
     uncovered = []
@@ -331,7 +415,7 @@ def main():
     for (hierarchy, name), count in covers.items():
         labels[re.sub(r"_\d+$", "", name) if re.sub(r"_\d+$", "", name) in plan else name].append(
             (hierarchy, name, count))
-    checks.record(bool(covers), f"{len(covers)} cover points of {COVER_PAGE} read")
+    checks.record(bool(covers), f"{len(covers)} cover points of {cover_page} read")
     for name, expected in sorted(plan.items()):
         found = labels.get(name, [])
         missed = [label for _, label, count in found if count == 0]
@@ -343,6 +427,10 @@ def main():
         checks.record(ok, f"cover {name}: {detail}")
     for name in sorted(set(labels) - set(plan)):
         checks.record(False, f"cover {name} is measured but not in the test plan")
+
+    if args.tally:
+        print(f"coverage: comparing counts with the case logs in {args.case_logs}", flush=True)
+        check_tallies(args.tally, args.case_data or "", args.case_logs or "", cover_page, checks)
 
     print(f"{checks.passed} passed, {checks.failed} failed", flush=True)
     return 1 if checks.failed else 0
