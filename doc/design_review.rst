@@ -237,9 +237,9 @@ first four rows again and found the last three.
 Release 1.1 changes
 -------------------
 
-A reading of the released block found the three faults below. The fix of
-the first changes the register interface, and it has not yet been given to
-a reviewer who had no part in it.
+A reading of the released block found the first three faults below. The
+fix of the first changes the register interface, and a reviewer who had no
+part in it found the last three in that fix.
 
 .. list-table::
    :header-rows: 1
@@ -276,3 +276,41 @@ a reviewer who had no part in it.
        two cycles further into the drain each time, until the drain is
        covered
      - ``reset_frame_drain``, ``make mutants`` (row 12)
+   * - frame N runs on grid bank 0, and firmware loads bank 1, sets
+       ``CAL.BANK`` to 1, commits and starts the next grid load before frame
+       N + 1 is accepted. The writable bank still followed frame N, so the
+       first knots went into bank 1 with ``OKAY`` and frame N + 1 read a mix
+       of two grids, the knots after its start of frame were dropped, and
+       sent again they went to bank 0. ``STATUS`` showed no writable bank.
+     - serious
+     - the writable bank is the one that the shadow selection does not use
+       while a commit is pending, and the one that the newest frame does not
+       use otherwise. A bank is busy while any frame in the pipeline uses
+       it, and ``STATUS`` shows each table's writable bank.
+     - ``load_pending_cal``, ``load_pending_tone``,
+       ``load_pending_defect``, ``shadow_without_commit``, and the register
+       checker's writable-bank assertions in every case
+   * - after a write dropped in mid-load, a CPU that posts its writes sees
+       only the sticky ``ERR.TABLE_BUSY``, ``ERR_FIRST`` names no table or
+       address, every later write to the busy bank is dropped too, and many
+       CPUs take the ``SLVERR`` as an asynchronous abort, so firmware cannot
+       send the dropped write again
+     - minor
+     - the specification asks for the whole table again after
+       ``ERR.TABLE_BUSY``, says why, and has firmware poll the busy bit and
+       the writable-bank field before a load. ``ERR_FIRST`` still records no
+       table.
+     - the specification ("Tables")
+   * - a table write whose later transfer is in cycle t, with a frame that
+       changes the bank selection accepted in t + 1 and the store in t + 2,
+       could be read as stored with ``OKAY`` or as dropped, and a ``STATUS``
+       read in the cycle of an accepted start of frame was not defined
+     - minor
+     - the specification fixes the decision in the second cycle after the
+       later transfer, one cycle later at an accepted start of frame, and a
+       ``STATUS`` read shows the value before the events of its sampling
+       cycle. With the first fix an accepted start of frame no longer moves
+       a writable bank or a busy bit.
+     - the specification ("Tables", "Requests that meet"), and the register
+       checker's ``assert_writable_kept``, ``assert_busy_rise`` and
+       ``assert_held_*`` in every case

@@ -747,26 +747,32 @@ accepted until it has left the color map and the statistics unit. The next
 frame's start-of-frame beat and its first y0 lines are accepted while the
 previous frame drains, so up to two frames can be in the pipeline.
 
-A write through a table window goes to the bank that the frame accepted
-last does not use (bank 1 after reset). That bank is busy while the frame
-before it is still in the pipeline and uses it. ``STATUS.CAL_BUSY``,
-``STATUS.DEFECT_BUSY`` and ``STATUS.TONE_BUSY`` show this for each table.
-A write that stores into a busy bank is dropped. It is answered with
-``SLVERR``, the bank keeps its contents and ``ERR.TABLE_BUSY`` is set. Only
-writes that store are checked (every defect list and tone table write, and
-word 5 of a knot). Words 0 to 4 of a knot are always staged and answered
-with ``OKAY``, and they stay staged after a dropped word 5, so you can send
-word 5 again alone. A table write therefore never changes a bank that a
-frame in the pipeline uses.
+A write through a table window goes to the table's writable bank, which is
+the bank that the next frame will not use. While a commit is pending
+(``STATUS.PENDING`` is 1), it is the bank that the bank field of the shadow
+set does not select. Otherwise it is the bank that the frame accepted last
+does not use (bank 1 after reset). ``STATUS.CAL_WR_BANK``,
+``STATUS.DEFECT_WR_BANK`` and ``STATUS.TONE_WR_BANK`` show the writable bank
+of each table.
 
-Every table write is answered within four cycles of the later of its
-address and data transfers, and no write response waits on a frame.
+The writable bank is busy while a frame in the pipeline uses it, and
+``STATUS.CAL_BUSY``, ``STATUS.DEFECT_BUSY`` and ``STATUS.TONE_BUSY`` show
+this for each table. A write that stores into a busy bank is dropped. It is
+answered with ``SLVERR``, the bank keeps its contents and
+``ERR.TABLE_BUSY`` is set. Only writes that store are checked (every defect
+list and tone table write, and word 5 of a knot). Words 0 to 4 of a knot
+are always staged and answered with ``OKAY``, and they stay staged after a
+dropped word 5. A table write therefore never changes a bank that a frame in
+the pipeline uses, or the bank that a pending commit selects.
 
-To load a table:
-
-1. Read ``STATUS`` until the table's busy bit is 0.
-2. Write the table through its window.
-3. Select the bank you wrote in the shadow set, and commit.
+Only your own register writes move the writable bank: a write to
+``COMMIT``, and a write to a bank field of the shadow set while a commit is
+pending. An accepted start of frame changes neither the writable banks nor
+the busy bits, because the frame that takes a pending commit uses the bank
+that was already not writable, and the frame before it keeps the bank it
+used. A busy bit therefore rises only after such a write of yours, and a
+table write after a read of 0, with no ``COMMIT`` or bank field written in
+between, is never dropped.
 
 Table windows are write-only and read as 0.
 
@@ -779,25 +785,57 @@ Table windows are write-only and read as 0.
   writing word 5 stores the whole knot.
 * Tone table: entry i at ``TONE_WIN + 4i``, in bits 7:0.
 
-For example, you load grid bank 1, set ``CAL.BANK`` to 1 and commit, and the
-next frame (y0 = 40) takes the set. After ``COMMIT_TAKEN`` the writable grid
-bank is bank 0, which the previous frame still uses for its last rows, so
-``STATUS.CAL_BUSY`` reads 1 and a grid write would be dropped.
+To load a table:
 
-The older frame drains without further input, so a busy bit always
-clears, no later than the cycle in which ``FRAME_DONE`` of the older frame
-is raised. While memory keeps pace, it stays set for about y0 + 4 lines of
-W/4 cycles (W and y0 of the older frame), the time the older frame needs for
-its pad and flush rows. Firmware that waits for ``FRAME_DONE`` of the last
-frame that uses a bank before it writes that bank finds the bit clear.
+1. Read ``STATUS`` until the table's busy bit is 0. Its writable-bank field
+   gives the bank that you load.
+2. Write the whole table through its window. Write neither ``COMMIT`` nor a
+   bank field of the shadow set until the load is done.
+3. Read ``ERR``. If ``TABLE_BUSY`` is set, write 1 to it and start again at
+   step 1.
+4. Select the bank you wrote in the shadow set, and commit.
 
-A busy bit rises only when a start-of-frame beat is accepted. A write after
-a read of 0 can therefore still be dropped if a frame with a new bank
-selection is accepted between the read and the write. To recover, write 1 to
-``ERR.TABLE_BUSY``, wait until the busy bit reads 0 and send the dropped
-write again. ``FRAME_COUNT`` tells you whether a frame was accepted in
-between. A frame that keeps the banks of the frame before it never makes a
-bank busy.
+The table must be written again in full after ``ERR.TABLE_BUSY``, because
+the error does not tell you which writes were dropped. A CPU that posts its
+writes sees only the sticky bit, ``ERR_FIRST`` names neither the table nor
+the address, and every later write to the bank is dropped as well until the
+bank is free. The ``SLVERR`` reaches the CPU as an error response to its
+store, which many CPUs take as an asynchronous abort. Poll the busy bit and
+the writable-bank field before a load rather than rely on the response.
+
+For example, a frame with y0 = 40 runs on grid bank 0. You load bank 1, set
+``CAL.BANK`` to 1 and commit. From the commit on, the writable grid bank is
+bank 0, and ``STATUS.CAL_BUSY`` reads 1 until the frame on bank 0 has left
+the pipeline, whether or not the next frame, which takes bank 1, has been
+accepted. Once the bit reads 0 you can load bank 0, before or after the next
+frame is accepted, and that frame reads bank 1 unchanged.
+
+A busy bit clears no later than the cycle in which ``FRAME_DONE`` of the
+last frame that uses the bank is raised. When that frame is the older of two,
+it drains without further input. While memory keeps pace, the bit then stays
+set for about y0 + 4 lines of W/4 cycles (W and y0 of the older frame), the
+time the older frame needs for its pad and flush rows. When it is the frame
+accepted last (after a commit that selects the other bank), the bit stays
+set until that frame's input has ended and the frame has drained. Firmware
+that waits for ``FRAME_DONE`` of the last frame that uses a bank before it
+writes that bank finds the bit clear.
+
+Every table write is decided in one cycle, which fixes both its bank and its
+busy check. This is the second cycle after the later of its address and data
+transfers, or after the transfer of the previous write's response if that
+comes later. If a start-of-frame beat is accepted in that cycle, the decision
+moves to the next cycle, so the write is ordered after that frame. The
+decision sees every event of the cycles before it (a ``COMMIT`` or bank field
+write, a frame accepted or leaving) and none of its own cycle. The write is
+answered in the cycle after its decision, so within four cycles of the later
+of its address and data transfers, and no write response waits on a frame.
+
+A register read samples its register in the cycle after its address
+transfer. ``STATUS`` read in this way shows every event up to the cycle of
+the address transfer and none of the sampling cycle, so a start of frame
+accepted in the sampling cycle is not seen. The busy bits and writable banks
+are the same before and after that event. A frame that leaves in the
+sampling cycle still shows its busy bit set.
 
 Tile statistics
 ---------------
@@ -888,9 +926,10 @@ registers.
    * - 0x00C
      - ``STATUS``
      - RO, bit 2 W1C
-     - 0x1
+     - 0x7001
      - 0 IDLE, 1 PENDING, 2 STS_OVERRUN, 5:4 SLOT and 31:16 FRAME of the last
-       done frame (0 before the first), 8 CAL_BUSY, 9 DEFECT_BUSY, 10 TONE_BUSY
+       done frame (0 before the first), 8 CAL_BUSY, 9 DEFECT_BUSY, 10 TONE_BUSY,
+       12 CAL_WR_BANK, 13 DEFECT_WR_BANK, 14 TONE_WR_BANK
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
@@ -1105,15 +1144,38 @@ Requests that meet
      - Outcome
    * - ``COMMIT`` write and the start-of-frame beat accepted
      - the frame keeps the set it would have had without the write;
-       the commit stays pending for the next frame
+       the commit stays pending for the next frame, and the writable banks
+       are those that the shadow set does not select from the next cycle
    * - shadow register write and the start-of-frame beat accepted
-     - the frame does not see the write
-   * - table write and the start-of-frame beat accepted
-     - the write is taken after the frame: it goes to the bank that the new
-       frame does not use, and is dropped with ``SLVERR`` if the previous
-       frame uses that bank
-   * - table write and a busy bank (``STATUS`` busy bit 1)
+     - the frame does not see the write; a bank field written while a
+       commit is pending does not move the writable bank, because the frame
+       takes the commit
+   * - bank field write (``CAL.BANK``, ``DPC.BANK``, ``MAP.TONE_BANK``) and
+       a pending commit
+     - the next frame takes the new value, and the writable bank follows it
+       from the next cycle
+   * - bank field write and no pending commit
+     - the writable bank stays until you write ``COMMIT``
+   * - table write and the start-of-frame beat accepted in its decision cycle
+     - the write is decided in the next cycle, after the frame; the frame
+       moves neither the writable bank nor its busy bit, so the outcome is
+       the one without the frame
+   * - table write and a busy bank (``STATUS`` busy bit 1) in its decision
+       cycle
      - the write is dropped with ``SLVERR`` and ``ERR.TABLE_BUSY`` is set
+   * - table write and the last frame that uses its bank leaving in its
+       decision cycle
+     - the write sees the bank busy and is dropped with ``SLVERR``
+   * - table write and a ``COMMIT`` or bank field write
+     - the writes are applied one at a time in the order of their
+       transfers, so the table write is decided after the writes before it
+       and before those after it
+   * - ``STATUS`` read and the start-of-frame beat accepted in its sampling
+       cycle
+     - the read returns the value before the frame; its busy bits and
+       writable banks are the same after the frame
+   * - ``STATUS`` read and a frame leaving in its sampling cycle
+     - the read shows the busy bit of that frame's bank still set
    * - W1C write to ``IRQ_STATUS``, ``ERR`` or ``STATUS.STS_OVERRUN`` and the event that sets the bit
      - the bit stays set
    * - W1C write that clears the last ``ERR`` bit and a new error

@@ -138,6 +138,7 @@ module dpl_reg (
   wire                  wr_defer;
   wire                  wr_done;
   wire                  wr_reject;
+  wire [           2:0] table_bank;
   wire [           2:0] table_busy;
   wire                  rd_en;
   wire [        AW-1:0] rd_addr;
@@ -173,6 +174,9 @@ module dpl_reg (
 
   wire                  snap_cal_bank;
   wire                  snap_tone_bank;
+  wire                  shadow_dpc_bank;
+  wire                  shadow_cal_bank;
+  wire                  shadow_tone_bank;
   wire                  pending;
   wire                  commit_taken;
   wire                  frame_done;
@@ -266,37 +270,45 @@ module dpl_reg (
       .list_bank        (list_bank),
       .list_count       (list_count),
       .snap_cal_bank    (snap_cal_bank),
-      .snap_tone_bank   (snap_tone_bank)
+      .snap_tone_bank   (snap_tone_bank),
+      .shadow_dpc_bank  (shadow_dpc_bank),
+      .shadow_cal_bank  (shadow_cal_bank),
+      .shadow_tone_bank (shadow_tone_bank)
   );
 
   // Table windows
   dpl_reg_table u_table (
-      .aclk          (aclk),
-      .aresetn       (aresetn),
-      .wr_en         (wr_en),
-      .wr_offset     (wr_offset),
-      .wr_data       (wr_data),
-      .wr_defer      (wr_defer),
-      .wr_done       (wr_done),
-      .wr_reject     (wr_reject),
-      .table_busy    (table_busy),
-      .fe_sof_accept (fe_sof_accept),
-      .sts_frame_done(sts_frame_done),
-      .list_bank     (list_bank),
-      .snap_cal_bank (snap_cal_bank),
-      .snap_tone_bank(snap_tone_bank),
-      .dpc_wr_en     (dpc_wr_en),
-      .dpc_wr_bank   (dpc_wr_bank),
-      .dpc_wr_addr   (dpc_wr_addr),
-      .dpc_wr_data   (dpc_wr_data),
-      .cal_wr_en     (cal_wr_en),
-      .cal_wr_bank   (cal_wr_bank),
-      .cal_wr_knot   (cal_wr_knot),
-      .cal_wr_data   (cal_wr_data),
-      .tone_wr_en    (tone_wr_en),
-      .tone_wr_bank  (tone_wr_bank),
-      .tone_wr_addr  (tone_wr_addr),
-      .tone_wr_data  (tone_wr_data)
+      .aclk            (aclk),
+      .aresetn         (aresetn),
+      .wr_en           (wr_en),
+      .wr_offset       (wr_offset),
+      .wr_data         (wr_data),
+      .wr_defer        (wr_defer),
+      .wr_done         (wr_done),
+      .wr_reject       (wr_reject),
+      .table_bank      (table_bank),
+      .table_busy      (table_busy),
+      .fe_sof_accept   (fe_sof_accept),
+      .sts_frame_done  (sts_frame_done),
+      .list_bank       (list_bank),
+      .snap_cal_bank   (snap_cal_bank),
+      .snap_tone_bank  (snap_tone_bank),
+      .pending         (pending),
+      .shadow_dpc_bank (shadow_dpc_bank),
+      .shadow_cal_bank (shadow_cal_bank),
+      .shadow_tone_bank(shadow_tone_bank),
+      .dpc_wr_en       (dpc_wr_en),
+      .dpc_wr_bank     (dpc_wr_bank),
+      .dpc_wr_addr     (dpc_wr_addr),
+      .dpc_wr_data     (dpc_wr_data),
+      .cal_wr_en       (cal_wr_en),
+      .cal_wr_bank     (cal_wr_bank),
+      .cal_wr_knot     (cal_wr_knot),
+      .cal_wr_data     (cal_wr_data),
+      .tone_wr_en      (tone_wr_en),
+      .tone_wr_bank    (tone_wr_bank),
+      .tone_wr_addr    (tone_wr_addr),
+      .tone_wr_data    (tone_wr_data)
   );
 
   // Frame completion
@@ -482,6 +494,9 @@ module dpl_reg (
         local_rd_data[`DPL_REG_STATUS_CAL_BUSY_BIT] = table_busy[1];
         local_rd_data[`DPL_REG_STATUS_DEFECT_BUSY_BIT] = table_busy[0];
         local_rd_data[`DPL_REG_STATUS_TONE_BUSY_BIT] = table_busy[2];
+        local_rd_data[`DPL_REG_STATUS_CAL_WR_BANK_BIT] = table_bank[1];
+        local_rd_data[`DPL_REG_STATUS_DEFECT_WR_BANK_BIT] = table_bank[0];
+        local_rd_data[`DPL_REG_STATUS_TONE_WR_BANK_BIT] = table_bank[2];
         local_rd_data[`DPL_REG_STATUS_FRAME_MSB:`DPL_REG_STATUS_FRAME_LSB] = done_frame_reg;
       end
       `DPL_REG_IRQ_STATUS: local_rd_data[IRQ_W-1:0] = irq_status_reg;

@@ -65,7 +65,12 @@ module dpl_reg_cfg (
     output wire        list_bank,
     output wire [12:0] list_count,
     output wire        snap_cal_bank,
-    output wire        snap_tone_bank
+    output wire        snap_tone_bank,
+
+    // Table banks of the shadow set
+    output wire shadow_dpc_bank,
+    output wire shadow_cal_bank,
+    output wire shadow_tone_bank
 );
 
   localparam SLOTS = `DPL_SLOTS;
@@ -601,6 +606,10 @@ module dpl_reg_cfg (
   assign list_static = snapshot_reg[DPC_COUNT_AT+15];
   assign snap_cal_bank = snapshot_reg[CAL_BANK_AT];
   assign snap_tone_bank = snapshot_reg[TONE_BANK_AT];
+
+  assign shadow_dpc_bank = dpc_bank_reg;
+  assign shadow_cal_bank = cal_bank_reg;
+  assign shadow_tone_bank = tone_bank_reg;
 
   assign pending = pending_reg;
   assign commit_taken = take;

@@ -15,7 +15,8 @@ module dpl_reg_table (
     output wire        wr_done,
     output wire        wr_reject,
 
-    // Writable banks still used by the older frame
+    // Writable bank of each table, and whether a frame still uses it
+    output wire [2:0] table_bank,
     output wire [2:0] table_busy,
 
     // Frames entering and leaving the pipeline
@@ -26,6 +27,12 @@ module dpl_reg_table (
     input wire list_bank,
     input wire snap_cal_bank,
     input wire snap_tone_bank,
+
+    // Table banks that a pending commit selects
+    input wire pending,
+    input wire shadow_dpc_bank,
+    input wire shadow_cal_bank,
+    input wire shadow_tone_bank,
 
     // Table writes
     output reg                       dpc_wr_en,
@@ -131,18 +138,30 @@ module dpl_reg_table (
     end
   end
 
-  // The bank a write takes is the one that the newest frame does not use. The
-  // check waits one cycle at a start-of-frame beat, so that the write is
-  // ordered after that frame. Two frames are never accepted in consecutive
-  // cycles, so every write is answered within two cycles.
-  wire two_frames = (frames_reg == FRAMES_MAX);
-  wire dpc_busy = two_frames && (older_dpc_bank_reg != list_bank);
-  wire cal_busy = two_frames && (older_cal_bank_reg != snap_cal_bank);
-  wire tone_busy = two_frames && (older_tone_bank_reg != snap_tone_bank);
-  wire requested = dpc_req_reg || cal_req_reg || tone_req_reg;
-  wire clash = (dpc_req_reg && dpc_busy) || (cal_req_reg && cal_busy) || (tone_req_reg && tone_busy);
+  // A write takes the bank that the next frame will not use: the one that a
+  // pending commit does not select, else the one that the newest frame does
+  // not use. Following the pending selection keeps a load after COMMIT out of
+  // the bank that the next frame is about to take.
+  wire [2:0] newest_bank = {snap_tone_bank, snap_cal_bank, list_bank};
+  wire [2:0] older_bank = {older_tone_bank_reg, older_cal_bank_reg, older_dpc_bank_reg};
+  wire [2:0] shadow_bank = {shadow_tone_bank, shadow_cal_bank, shadow_dpc_bank};
+  wire [2:0] writable = pending ? ~shadow_bank : ~newest_bank;
 
-  assign table_busy = {tone_busy, cal_busy, dpc_busy};
+  // The bank is busy while a frame in the pipeline uses it. The check waits
+  // one cycle at a start-of-frame beat, so that the write is ordered after
+  // that frame. Two frames are never accepted in consecutive cycles, so every
+  // write is answered within two cycles.
+  wire one_frame = (frames_reg != 2'd0);
+  wire two_frames = (frames_reg == FRAMES_MAX);
+  wire [2:0] newest_uses = {3{one_frame}} & ~(writable ^ newest_bank);
+  wire [2:0] older_uses = {3{two_frames}} & ~(writable ^ older_bank);
+  wire [2:0] busy = newest_uses | older_uses;
+  wire [2:0] request = {tone_req_reg, cal_req_reg, dpc_req_reg};
+  wire requested = |request;
+  wire clash = |(request & busy);
+
+  assign table_bank = writable;
+  assign table_busy = busy;
 
   // Drop a write that meets a busy bank
   assign wr_done = requested && !fe_sof_accept;
@@ -163,13 +182,13 @@ module dpl_reg_table (
   end
 
   always @(posedge aclk) begin
-    dpc_wr_bank  <= !list_bank;
+    dpc_wr_bank  <= writable[0];
     dpc_wr_addr  <= addr_req_reg;
     dpc_wr_data  <= data_req_reg[`DPL_DEFECT_W-1:0];
-    cal_wr_bank  <= !snap_cal_bank;
+    cal_wr_bank  <= writable[1];
     cal_wr_knot  <= addr_req_reg[`DPL_KNOT_IDX_W-1:0];
     cal_wr_data  <= {data_req_reg, staged_reg};
-    tone_wr_bank <= !snap_tone_bank;
+    tone_wr_bank <= writable[2];
     tone_wr_addr <= addr_req_reg[7:0];
     tone_wr_data <= data_req_reg[7:0];
   end

@@ -274,13 +274,19 @@ module dpl_fe_checker (
       m_valid |-> m_eof == (m_eol && out_row == row_last));
 
   // List writes never reach the bank that a walk reads, so no fetch shares a
-  // port with them
+  // port with them. The walk of the frame started last ends when that frame
+  // retires, and a pending commit can then make its bank writable.
   a_list_write_spaced :
   assert property (@(posedge aclk) disable iff (!aresetn) dpc_wr_en |=> !dpc_wr_en);
 
   a_list_write_idle_bank :
   assert property (@(posedge aclk) disable iff (!aresetn)
-      match_fetch_on |-> !(dpc_wr_en && dpc_wr_bank == match_bank) &&
+      match_fetch_on && flight != 2'd0 |-> !(dpc_wr_en && dpc_wr_bank == match_bank) &&
+      !(match_write_back && match_write_bank == match_bank));
+
+  a_list_write_no_fetch :
+  assert property (@(posedge aclk) disable iff (!aresetn)
+      match_fetch |-> !(dpc_wr_en && dpc_wr_bank == match_bank) &&
       !(match_write_back && match_write_bank == match_bank));
 
   // A walk starts once the previous frame's last beat is compared

@@ -50,6 +50,7 @@ module dpl_reg_checker (
     input logic       write_held,
     input logic [2:0] table_request,
     input logic [1:0] frames_counted,
+    input logic [2:0] table_bank,
     input logic [2:0] table_busy,
 
     // Table writes
@@ -236,30 +237,61 @@ module dpl_reg_checker (
   wire two_frames = (frames == 2'd2);
 
   assert_dpc_bank :
-  assert property (dpc_wr_en |-> dpc_wr_bank != newest_bank[0] &&
+  assert property (dpc_wr_en |-> !(frames != 2'd0 && dpc_wr_bank == newest_bank[0]) &&
                    !(two_frames && dpc_wr_bank == older_bank[0]))
   else $error("%m: defect write to a bank in use");
 
   assert_cal_bank :
-  assert property (cal_wr_en |-> cal_wr_bank != newest_bank[1] &&
+  assert property (cal_wr_en |-> !(frames != 2'd0 && cal_wr_bank == newest_bank[1]) &&
                    !(two_frames && cal_wr_bank == older_bank[1]))
   else $error("%m: calibration write to a bank in use");
 
   assert_tone_bank :
-  assert property (tone_wr_en |-> tone_wr_bank != newest_bank[2] &&
+  assert property (tone_wr_en |-> !(frames != 2'd0 && tone_wr_bank == newest_bank[2]) &&
                    !(two_frames && tone_wr_bank == older_bank[2]))
   else $error("%m: tone write to a bank in use");
 
+  // The writable bank is the one that the pending selection, else the
+  // newest frame, does not use
+  wire [2:0] writable = pending ? ~shadow_bank : ~newest_bank;
+  wire [2:0] newest_uses = (frames != 2'd0) ? ~(writable ^ newest_bank) : 3'b000;
+  wire [2:0] older_uses = two_frames ? ~(writable ^ older_bank) : 3'b000;
+
+  assert_writable_status :
+  assert property (table_bank == writable)
+  else $error("%m: writable banks differ from the pending and newest selections");
+
+  assert_writable_kept :
+  assert property (!$past(wr_en) |-> $stable(writable))
+  else $error("%m: writable bank changed without a register write");
+
+  // A store goes to the bank decided the cycle before, never to a pending selection
+  wire [2:0] store_en = {tone_wr_en, cal_wr_en, dpc_wr_en};
+  wire [2:0] store_bank = {tone_wr_bank, cal_wr_bank, dpc_wr_bank};
+
+  assert_store_writable :
+  assert property (|store_en |-> (store_en & (store_bank ^ $past(writable))) == 3'b000 &&
+                   !(pending && |(store_en & ~(store_bank ^ shadow_bank))))
+  else $error("%m: table write outside the writable bank");
+
+  cover_cal_store_pending :
+  cover property (cal_wr_en && pending && shadow_cal_bank != newest_bank[1]);
+
   // A held write is decided in its first cycle without a start-of-frame
-  // beat. It is dropped with SLVERR if the older frame uses its bank, and
-  // otherwise applied and answered with OKAY.
-  wire [2:0] busy = two_frames ? (older_bank ^ newest_bank) : 3'b000;
+  // beat. It is dropped with SLVERR if a frame in the pipeline uses its bank,
+  // and otherwise applied and answered with OKAY.
+  wire [2:0] busy = newest_uses | older_uses;
   wire clash = |(table_request & busy);
   wire decided = write_held && !fe_sof_accept;
 
   assert_busy_status :
   assert property (table_busy == busy)
   else $error("%m: busy bits differ from the banks of the frames in the pipeline");
+
+  // Only a register write (COMMIT or a shadow bank field) can make a bank busy
+  assert_busy_rise :
+  assert property (|(busy & ~$past(busy)) |-> $past(wr_en))
+  else $error("%m: a bank became busy without a register write");
 
   assert_held_decided :
   assert property (decided |=> !write_held)
@@ -365,7 +397,8 @@ bind dpl_reg dpl_reg_checker u_reg_checker (
     .write_held(u_axil.defer_reg),
     .table_request({u_table.tone_req_reg, u_table.cal_req_reg, u_table.dpc_req_reg}),
     .frames_counted(u_table.frames_reg),
-    .table_busy(u_table.table_busy),
+    .table_bank(table_bank),
+    .table_busy(table_busy),
     .dpc_wr_en(dpc_wr_en),
     .dpc_wr_bank(dpc_wr_bank),
     .cal_wr_en(cal_wr_en),

@@ -141,7 +141,8 @@ struct DplModel::State {
   DplTables tables;
   std::array<uint32_t, DPL_CAL_WORDS - 1> staged{};
 
-  // Set of the newest accepted frame, which steers table writes
+  // Pending commit and the set of the newest accepted frame, which steer table writes
+  bool pending = false;
   bool accepted = false;
   DplRegs newest_regs;
 
@@ -192,6 +193,7 @@ void DplModel::State::record(uint32_t code, uint32_t frame) {
 void DplModel::State::open_frame() {
   frame_regs = next_regs;
   frame_tables = tables;
+  pending = false;
   accepted = true;
   newest_regs = frame_regs;
   config.load(frame_regs);
@@ -268,21 +270,28 @@ void DplModel::set_enable(bool enable) {
 }
 
 void DplModel::set_next_config(const DplRegs& regs, const DplTables& tables) {
-  state_->next_regs = regs;
+  set_next_regs(regs);
   state_->tables = tables;
 }
 
-void DplModel::set_next_regs(const DplRegs& regs) { state_->next_regs = regs; }
+void DplModel::set_next_regs(const DplRegs& regs) {
+  state_->next_regs = regs;
+  state_->pending = true;
+}
+
+bool DplModel::pending() const { return state_->pending; }
 
 const DplTables& DplModel::tables() const { return state_->tables; }
 
 uint32_t DplModel::table_bank(uint32_t address) const {
+  // Follow the pending selection, else the newest frame's
   const State& s = *state_;
-  if (!s.accepted) return 1;
+  if (!s.pending && !s.accepted) return 1;
+  const DplRegs& regs = s.pending ? s.next_regs : s.newest_regs;
   uint32_t used = 0;
-  if (address >= DPL_CAL_WIN) used = (s.newest_regs.get(DPL_CAL) & DPL_CAL_BANK) ? 1 : 0;
-  else if (address >= DPL_DEFECT_WIN) used = (s.newest_regs.get(DPL_DPC) & DPL_DPC_BANK) ? 1 : 0;
-  else used = (s.newest_regs.get(DPL_MAP) & DPL_MAP_TONE_BANK) ? 1 : 0;
+  if (address >= DPL_CAL_WIN) used = (regs.get(DPL_CAL) & DPL_CAL_BANK) ? 1 : 0;
+  else if (address >= DPL_DEFECT_WIN) used = (regs.get(DPL_DPC) & DPL_DPC_BANK) ? 1 : 0;
+  else used = (regs.get(DPL_MAP) & DPL_MAP_TONE_BANK) ? 1 : 0;
   return used ^ 1;
 }
 

@@ -69,11 +69,14 @@ class DplModel {
   // CTRL.ENABLE as seen by the front end; clearing it pads the open frame
   void set_enable(bool enable);
 
-  // Register set and tables that the next start of frame takes
+  // Register set and tables that the next start of frame takes. Both act as a COMMIT,
+  // which stays pending until a start of frame takes it.
   void set_next_config(const DplRegs& regs, const DplTables& tables);
   void set_next_regs(const DplRegs& regs);
+  bool pending() const;
 
   // Table window write, applied when its OKAY response arrives. It goes to the bank
+  // that the pending set does not select, or without a pending commit to the bank
   // that the newest accepted frame does not use (bank 1 before the first frame).
   void write_table(uint32_t address, uint32_t data);
 

@@ -1842,6 +1842,25 @@ void test_table_banks() {
   expect_equal(model.err_first(), 9 | (2 << 16), "ERR_FIRST code 9 of frame 2");
   model.clear_err(DPL_ERR_TABLE_BUSY);
   expect_equal(model.err_bits(), 0, "W1C clears TABLE_BUSY");
+
+  // A pending commit of grid bank 0 steers writes to bank 1 before its frame is accepted
+  DplRegs swapped = regs;
+  swapped.set(DPL_CAL, regs.get(DPL_CAL) & ~DPL_CAL_BANK);
+  model.set_next_regs(swapped);
+  expect(model.pending(), "a commit is pending");
+  expect_equal(model.table_bank(DPL_CAL_WIN), 1, "grid bank while the commit of bank 0 is pending");
+  expect_equal(model.table_bank(DPL_TONE_WIN), 0, "tone bank follows the pending set too");
+  for (uint32_t w = 0; w < DPL_CAL_WORDS - 1; w++) model.write_table(DPL_CAL_WORD(2, 1, w), 0);
+  model.write_table(DPL_CAL_WORD(2, 1, 5), 77);
+  model.push_beat(filler(true));
+  expect(!model.pending(), "the start of frame takes the commit");
+  expect_equal(model.table_bank(DPL_CAL_WIN), 1, "grid bank unchanged by the start of frame");
+  model.write_table(DPL_CAL_WORD(2, 1, 5), 78);
+  finish_frame();
+  expect(model.pop_frame(frame), "third frame produced");
+  expect_equal(frame.tables.cal[1][35][10], 77, "the frame's copy holds the write before its start");
+  expect_equal(frame.tables.cal[0][35][10], 10, "the bank that the frame uses is untouched");
+  expect_equal(model.tables().cal[1][35][10], 78, "the write after the start of frame goes to the same bank");
 }
 
 int main() {

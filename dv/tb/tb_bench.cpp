@@ -43,6 +43,11 @@ uint32_t busy_bit(uint32_t address) {
   return address >= DPL_DEFECT_WIN ? DPL_STATUS_DEFECT_BUSY : DPL_STATUS_TONE_BUSY;
 }
 
+uint32_t writable_bit(uint32_t address) {
+  if (address >= DPL_CAL_WIN) return DPL_STATUS_CAL_WR_BANK;
+  return address >= DPL_DEFECT_WIN ? DPL_STATUS_DEFECT_WR_BANK : DPL_STATUS_TONE_WR_BANK;
+}
+
 const char* table_name(uint32_t address) {
   if (address >= DPL_CAL_WIN) return "calibration grid";
   return address >= DPL_DEFECT_WIN ? "defect list" : "tone table";
@@ -286,7 +291,23 @@ uint32_t Bench::read(uint32_t address) {
   }
   control_.rready = false;
   if (fire_.rresp != 0) fail("read of 0x%05x answered with response %u", address, fire_.rresp);
+  if (address == DPL_STATUS) check_writable_banks(fire_.rdata);
   return fire_.rdata;
+}
+
+uint32_t Bench::writable_banks() const {
+  uint32_t banks = 0;
+  for (uint32_t window : {DPL_CAL_WIN, DPL_DEFECT_WIN, DPL_TONE_WIN})
+    if (model_.table_bank(window)) banks |= writable_bit(window);
+  return banks;
+}
+
+void Bench::check_writable_banks(uint32_t status) {
+  // Firmware alone moves the writable banks, so the model knows them at every read
+  const uint32_t mask = DPL_STATUS_CAL_WR_BANK | DPL_STATUS_DEFECT_WR_BANK | DPL_STATUS_TONE_WR_BANK;
+  if ((status & mask) != writable_banks())
+    fail("STATUS 0x%08x shows writable banks 0x%04x, the model 0x%04x (%s)", status, status & mask, writable_banks(),
+         model_.pending() ? "commit pending" : "no commit pending");
 }
 
 void Bench::send_write(uint32_t address, uint32_t data, uint32_t strobes) {
@@ -334,36 +355,22 @@ void Bench::write(uint32_t address, uint32_t data, uint32_t strobes) {
 }
 
 void Bench::write_table(uint32_t address, uint32_t data) {
-  // Retry a store dropped because a frame was accepted after the busy bit read 0
-  for (;;) {
-    const uint32_t response = write_response(address, data, 0xF);
-    if (response == kRespOkay) {
-      model_.write_table(address, data);
-      return;
-    }
-    model_.reject_table_write();
-    const uint32_t frames = read(DPL_FRAME_COUNT);
-    note("%s write to 0x%05x answered with response %u, %u frames accepted since the bank read free",
-         table_name(address), address, response, frames - free_frame_count_);
-    if (response != kRespSlverr || !stores(address) || frames == free_frame_count_) {
-      fail("%s write to 0x%05x answered with response %u, though no frame took the bank", table_name(address),
-           address, response);
-      return;
-    }
-    clear_table_error();
-    wait_table_free(address);
+  // Only a COMMIT or a bank field written since the busy bit read 0 can make the bank busy, and the
+  // loads write neither, so every write here must store
+  const uint32_t response = write_response(address, data, 0xF);
+  if (response == kRespOkay) {
+    model_.write_table(address, data);
+    return;
   }
+  if (response == kRespSlverr && stores(address)) model_.reject_table_write();
+  fail("%s write to 0x%05x answered with response %u after the bank read free", table_name(address), address,
+       response);
 }
 
 void Bench::wait_table_free(uint32_t address) {
-  // Read FRAME_COUNT before each poll, so that a later rejection can be told from a frame accepted after it
   const uint64_t start = cycle_;
   for (;;) {
-    const uint32_t frames = read(DPL_FRAME_COUNT);
-    if (!(read(DPL_STATUS) & busy_bit(address))) {
-      free_frame_count_ = frames;
-      return;
-    }
+    if (!(read(DPL_STATUS) & busy_bit(address))) return;
     for (int k = 0; k < 16; ++k) tick();
     if (cycle_ - start > write_timeout_) throw BenchAbort{std::string(table_name(address)) + " stayed busy"};
   }
@@ -433,7 +440,8 @@ void Bench::first_access() {
     if (fire_.w) control_.wvalid = false;
     if (fire_.r) {
       read_done = true;
-      if (fire_.rdata != DPL_STATUS_IDLE) fail("STATUS read in the first cycle after reset is 0x%08x", fire_.rdata);
+      if (fire_.rdata != (DPL_STATUS_IDLE | writable_banks()))
+        fail("STATUS read in the first cycle after reset is 0x%08x", fire_.rdata);
     }
     if (fire_.b) write_done = true;
     if (++waited > kControlTimeout) throw BenchAbort{"first access after reset got no response"};
@@ -676,7 +684,7 @@ void Bench::reload_before_commit() {
   }
 
   // Stage the words of the first knot now, so that the write after COMMIT_TAKEN stores at once
-  if (options_.reload_table == "cal") {
+  if (options_.reload_table == "cal" && !options_.load_pending) {
     uint32_t first = reload_first_address();
     write_knot((first - DPL_CAL_WIN) / 32, third_grid_[(first - DPL_CAL_WIN) / 32], 0, DPL_CAL_WORDS - 2);
   }
@@ -684,6 +692,18 @@ void Bench::reload_before_commit() {
        older_bank_ ^ 1);
   commit();
   reload_stage_ = 1;
+  if (options_.load_pending) {
+    // Keep the next frame out until the third table is under way, as a long vertical blanking would
+    video_.stop_before(video_.frame_index() + 1);
+    reload_stage_ = 3;
+    const uint32_t status = read(DPL_STATUS);
+    const uint32_t bank = model_.table_bank(window);
+    note("commit pending, writable %s bank %u", table_name(window), bank);
+    if (!(status & DPL_STATUS_PENDING)) fail("STATUS 0x%08x not pending after COMMIT in the last line", status);
+    if (bank != older_bank_) fail("the model's writable bank is %u, not bank %u of frame 1", bank, older_bank_);
+    if (!(status & busy_bit(window)))
+      fail("STATUS 0x%08x shows the %s free while frame 1 still uses bank %u", status, table_name(window), bank);
+  }
   video_.set_hold(held);
 }
 
@@ -781,6 +801,66 @@ void Bench::reload_after_commit() {
   }
   note("third %s table loaded into bank %u and committed%s", options_.reload_table.c_str(), bank,
        options_.busy_write ? ", without the dropped entry" : "");
+  commit();
+  video_.set_hold(held);
+}
+
+void Bench::load_before_take() {
+  // Load the third table while the commit of the second is still pending
+  reload_stage_ = 2;
+  const uint32_t window = options_.reload_table == "cal" ? DPL_CAL_WIN
+                          : options_.reload_table == "tone" ? DPL_TONE_WIN : DPL_DEFECT_WIN;
+  wait_table_free(window);
+  const uint32_t status = read(DPL_STATUS);
+  if (!(status & DPL_STATUS_PENDING)) fail("STATUS 0x%08x: the commit was taken before the third table", status);
+  const uint32_t bank = model_.table_bank(window);
+  if (bank != older_bank_) fail("the third %s goes to bank %u, not to bank %u of frame 1", table_name(window), bank,
+                                older_bank_);
+  note("%s bank %u free with the commit of bank %u pending", table_name(window), bank, bank ^ 1);
+
+  // List the writes of the whole table
+  std::vector<std::pair<uint32_t, uint32_t>> writes;
+  if (options_.reload_table == "cal") {
+    for (uint32_t k = 0; k < third_grid_.size(); ++k)
+      for (uint32_t w = 0; w < DPL_CAL_WORDS; ++w)
+        writes.emplace_back(DPL_CAL_WORD(k % options_.cal_knots_x, k / options_.cal_knots_x, w),
+                            static_cast<uint16_t>(third_grid_[k][2 * w]) |
+                                static_cast<uint32_t>(static_cast<uint16_t>(third_grid_[k][2 * w + 1])) << 16);
+  } else if (options_.reload_table == "tone") {
+    for (uint32_t i = 0; i < 256; ++i) writes.emplace_back(DPL_TONE_ENTRY(i), third_tone_[i]);
+  } else {
+    for (size_t k = 0; k < third_list_.size(); ++k) writes.emplace_back(DPL_DEFECT_ENTRY(k), third_list_[k]);
+  }
+
+  // Write the first half, let the next frame in, and write the rest
+  const uint32_t frames_before = read(DPL_FRAME_COUNT);
+  size_t taken_at = writes.size();
+  for (size_t k = 0; k < writes.size(); ++k) {
+    if (k == writes.size() / 2) {
+      if (!model_.pending()) fail("a frame took the commit before the video was let in");
+      video_.stop_before(UINT32_MAX);
+    }
+    if (taken_at == writes.size() && !model_.pending()) taken_at = k;
+    write_table(writes[k].first, writes[k].second);
+  }
+  const uint32_t frames_after = read(DPL_FRAME_COUNT);
+  note("third %s table loaded into bank %u, frame 2 accepted before write %zu of %zu", table_name(window), bank,
+       taken_at, writes.size());
+  if (frames_after == frames_before || taken_at + 1 >= writes.size())
+    fail("frame 2 was not accepted during the load (FRAME_COUNT %u to %u), so the case missed its condition",
+         frames_before, frames_after);
+
+  // Select the third table and commit
+  bool held = quiesce_video();
+  if (options_.reload_table == "cal") {
+    select_grid(bank);
+  } else if (options_.reload_table == "tone") {
+    write_register(DPL_MAP, options_.map_gain | options_.map_shift << DPL_MAP_SHIFT_SHIFT |
+                                (bank ? DPL_MAP_TONE_BANK : 0));
+  } else {
+    write_register(DPL_DPC, DPL_DPC_STATIC_EN | (bank ? DPL_DPC_BANK : 0) |
+                                static_cast<uint32_t>(third_list_.size()) << DPL_DPC_COUNT_SHIFT);
+  }
   commit();
   video_.set_hold(held);
 }
@@ -1620,12 +1700,20 @@ int Bench::run() {
         write_register(DPL_GEOM_ROI, 3 | 1u << DPL_GEOM_Y0_SHIFT);
         for (uint32_t p = 0; p < DPL_PLANES; ++p)
           if (regs_.get(DPL_PLANE_FMT(p)) & DPL_PLANE_FMT_MASK) write_register(DPL_PLANE_FMT(p), DPL_FMT_S2);
+
+        // Flip every table's bank selection; without a commit the writable banks must stay
+        write_register(DPL_CAL, regs_.get(DPL_CAL) ^ DPL_CAL_BANK);
+        write_register(DPL_DPC, regs_.get(DPL_DPC) ^ DPL_DPC_BANK);
+        write_register(DPL_MAP, regs_.get(DPL_MAP) ^ DPL_MAP_TONE_BANK);
+        const uint32_t status = read(DPL_STATUS);
+        if (status & DPL_STATUS_PENDING) fail("STATUS 0x%08x pending after shadow writes without a commit", status);
         regs_ = committed_regs;
         video_.set_hold(held);
         note("shadow registers written in frame 0 without a commit");
       }
       if (!options_.reload_table.empty() && reload_stage_ == 0 && busy && frame == 0 && line + 1 == options_.height)
         reload_before_commit();
+      if (reload_stage_ == 3 && video_.stopped()) load_before_take();
       if (options_.commit_last_line && busy && line + 1 == options_.height && frame + 1 < options_.frames &&
           !committed.count(frame)) {
         committed.insert(frame);
@@ -1645,7 +1733,7 @@ int Bench::run() {
     if (options_.disable_mid && !disabled) fail("CTRL.ENABLE was never cleared in mid-frame");
     if (options_.write_no_commit && !shadow_written) fail("the shadow registers were never written without a commit");
     if (options_.commit_last_line && committed.empty()) fail("no commit was written during a last line");
-    if (!options_.reload_table.empty() && reload_stage_ != 2) fail("the table was never written after COMMIT_TAKEN");
+    if (!options_.reload_table.empty() && reload_stage_ != 2) fail("the third table was never written");
   } catch (const BenchAbort& abort) {
     abort_reason = abort.reason;
     ++failures_;

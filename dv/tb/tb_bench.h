@@ -93,6 +93,8 @@ class Bench {
   void write_table(uint32_t address, uint32_t data);
   void wait_table_free(uint32_t address);
   void clear_table_error();
+  uint32_t writable_banks() const;
+  void check_writable_banks(uint32_t status);
 
   // Firmware
   void reset_block(uint32_t cycles);
@@ -123,6 +125,7 @@ class Bench {
   uint32_t reload_first_address();
   void write_while_busy(uint32_t address, uint32_t data, uint32_t bank);
   uint64_t poll_busy_clear(uint32_t address, uint64_t earliest);
+  void load_before_take();
 
   // Reset at a point swept over the drain of successive frames
   bool sweep_reset_due();
@@ -167,7 +170,6 @@ class Bench {
   uint64_t cycle_ = 0;
   uint64_t last_progress_ = 0;
   uint64_t write_timeout_ = 0;
-  uint32_t free_frame_count_ = 0;
 
   // Table reload after a commit
   uint32_t reload_stage_ = 0;

@@ -67,6 +67,8 @@ std::string contradiction(const Options& options, const std::vector<std::string>
       return "--busy-write leaves one entry of the third list unwritten, which would unsort a defect list";
   }
   if (options.busy_write && options.reload_table.empty()) return "--busy-write needs --reload-after-commit";
+  if (options.load_pending && options.reload_table.empty()) return "--load-pending needs --reload-after-commit";
+  if (options.load_pending && options.busy_write) return "--load-pending writes no busy bank; give it without --busy-write";
   if (options.reset_sweep > 0 && options.reset_drain >= 0) return "--reset-sweep and --reset-drain both place the reset";
   if (options.reset_sweep > 0 && options.frames < 2)
     return "--reset-sweep measures the drain on a clean first frame, so it needs --frames 2 or more";
@@ -147,6 +149,7 @@ bool parse_options(int argc, char** argv, Options& options) {
     if (name == "--no-planes") { options.no_planes = true; continue; }
     if (name == "--stats") { options.stats = true; continue; }
     if (name == "--busy-write") { options.busy_write = true; continue; }
+    if (name == "--load-pending") { options.load_pending = true; continue; }
 
     if (i + 1 >= argc) {
       std::fprintf(stderr, "dpl_tb: option %s needs a value\n", name.c_str());

@@ -71,6 +71,7 @@ struct Options {
   uint32_t fault_beats = 0;
   std::string reload_table;
   bool busy_write = false;
+  bool load_pending = false;
 
   // Set when the command line asks for something the harness can't check
   std::string refusal;

@@ -69,7 +69,7 @@ void VideoSource::step(bool accepted) {
   }
   if (hold_) return;
   if (queue_.empty()) {
-    if (next_frame_ >= frames_) return;
+    if (next_frame_ >= frames_ || next_frame_ >= stop_frame_) return;
     build_frame(next_frame_++);
   }
   if (queue_.front().gap > 0) {

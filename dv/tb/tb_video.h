@@ -39,6 +39,10 @@ class VideoSource {
   uint32_t frame_index() const { return current_.frame; }
   uint32_t line_index() const { return current_.line; }
 
+  // Present no frame from this index on, until the stop is moved
+  void stop_before(uint32_t frame) { stop_frame_ = frame; }
+  bool stopped() const { return !presenting_ && queue_.empty() && next_frame_ >= stop_frame_; }
+
   // Append frames beyond those asked for
   void add_frames(uint32_t count) { frames_ += count; }
   uint32_t frames_unstarted() const { return frames_ - next_frame_; }
@@ -56,4 +60,5 @@ class VideoSource {
   uint32_t idle_ = 0;
   uint32_t next_frame_ = 0;
   uint32_t frames_ = 0;
+  uint32_t stop_frame_ = UINT32_MAX;
 };

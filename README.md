@@ -59,10 +59,10 @@ This is release 1.1 (`VERSION` reads 0x00010001). The specification is
 - Flow control on every beat that enters the pipeline, input or pad, so no
   plane FIFO overflows whatever the ROI and the memory's pace.
 - AXI4-Lite registers with a shadow set committed at the start of a frame,
-  table windows that write a bank no frame in the pipeline uses (`STATUS`
-  shows each table's bank busy while a draining frame still uses it, and a
-  write to a busy bank is answered at once with `SLVERR` and dropped), a
-  version register and a level interrupt.
+  table windows that write a bank that neither a frame in the pipeline nor a
+  pending commit uses (`STATUS` shows each table's writable bank and whether
+  a frame still uses it, and a write to a busy bank is answered at once with
+  `SLVERR` and dropped), a version register and a level interrupt.
 
 ## Build and test
 
@@ -248,18 +248,25 @@ hang in the specified range of operation.
   cycles, because the pad tail and the next line's dropped beats share a
   cycle. That is 0.075 % of the input rate at W = 5,328 and about 6 % at
   W = 64.
-- A table bank stays busy until the older frame has left the pipeline,
-  about y0 + 4 line periods, or about 20 ms at the largest frame with a
-  large y0. A write in that time is dropped with `SLVERR`, so firmware polls
-  the busy bit or writes only after FRAME_DONE of the last frame that used
-  the bank. The defect list stays busy by the same rule, although the older
-  frame's walk has already ended.
+- A table bank stays busy until the last frame that uses it has left the
+  pipeline. For the older of two frames that is about y0 + 4 line periods,
+  or about 20 ms at the largest frame with a large y0. After a commit that
+  selects the other bank it is the frame accepted last, which also needs the
+  rest of its input. A write in that time is dropped with `SLVERR`, and the
+  whole table must then be loaded again, so firmware polls the busy bit and
+  the writable-bank field before a load. The defect list stays busy by the
+  same rule, although the older frame's walk has already ended.
+- No case writes `COMMIT` in the same cycle as a start of frame, because the
+  testbench holds the video while it commits, and no case writes a bank
+  field while a commit is pending. The register checker's assertions on the
+  writable bank and the busy bits would check both, but no case drives them.
 - The synthesis, layout, netlist and coverage figures above were measured
-  on release 1.0. Release 1.1 changes only the register block (busy bits,
-  `SLVERR` and `ERR.TABLE_BUSY`). It has passed `make lint`, `make elab` and
-  `make test`, but it has not been synthesized, laid out, proved equivalent
-  or measured for coverage again, and no cover point of the test plan counts
-  a dropped table write yet.
+  on release 1.0. Release 1.1 changes only the register block (writable
+  banks, busy bits, `SLVERR` and `ERR.TABLE_BUSY`). It has passed
+  `make lint`, `make elab`, `make model-check`, `make suite` and
+  `make random-short`, but it has not been synthesized, laid out, proved
+  equivalent or measured for coverage again, and no cover point of the test
+  plan counts a dropped table write yet.
 - No case changes the enabled planes while an older frame drains under slow
   memory. The space signal counts every plane FIFO, and the FIFO overflow
   assertion runs in every case.
@@ -290,7 +297,7 @@ hang in the specified range of operation.
   event, aims `--err-resp` at frames 1 to 3 only, and skips the whole frame
   in the check against the true Stokes values when geometry padding falls
   inside the real area. The random draw does not use
-  `--reload-after-commit`, `--busy-write`, `--reset-sweep` or the `kept`
-  defect pattern.
+  `--reload-after-commit`, `--busy-write`, `--load-pending`, `--reset-sweep`
+  or the `kept` defect pattern.
 - Reserved `FORMAT.LAYOUT` values (not a permutation) keep the geometry and
   the writes, but the plane values are undefined.
