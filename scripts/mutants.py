@@ -11,23 +11,7 @@ import sys
 from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-TABLE = os.path.join(ROOT, "dv", "mutants", "table.csv")
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "waiver", "proof"]
-
-# Suite cases tried, in order, against a unit's mutants
-CANDIDATES = {
-    "fe": ["geom_early", "roi_layout_04", "disable_mid", "large_roi_back_to_back", "odd_beats_68_bilinear", "req_edges_defects"],
-    "dms": ["random_mix_16", "roi_layout_08", "odd_beats_68_edge", "rgb_half_roi", "random_mix_03",
-            "reset_mid_edge", "make:dms-unit"],
-    "cal": ["cal_grid_half", "cal_grid", "uniform_12_bilinear", "random_mix_14"],
-    "pol": ["floor_black", "random_mix_07", "uniform_12_bilinear", "over_full_scale_10", "make:pol-unit"],
-    "map": ["random_mix_07", "rgb_malus", "rgb_half_roi", "random_3", "reset_mid",
-            "reset_mid_one_cycle"],
-    "reg": ["commit_last_line", "geom_short", "reset_mid", "err_resp_mid", "shadow_without_commit"],
-    "dma": ["err_resp_mid", "back_to_back", "reset_mid_busy", "throughput_bilinear", "random_mix_08",
-            "make:dma-unit"],
-    "sts": ["stats_small", "stats_half_odd", "stats_slow_reader", "stats_large", "make:sts-unit"],
-}
 
 # Operators, tried in this order on a drawn line
 OPERATORS = [
@@ -51,14 +35,85 @@ CONTROL_WORDS = re.compile(
     r"valid|ready|state|count|sof|eol|eof|last|enable|full|empty|pending|busy|"
     r"pointer|ptr|barrier|start|done|free|idle|select|grant|issue|tag|entry|flush|phase")
 
+# The CPD pipelines carry their handshake in ctrl_reg, and its phase arrays hold pixel sums
+CPD_CONTROL_WORDS = re.compile(
+    r"valid|ready|state|count|sof|eol|eof|last|enable|full|empty|pending|busy|"
+    r"pointer|ptr|barrier|start|done|free|idle|select|grant|issue|tag|entry|flush|phase(?!\s*\[)|"
+    r"ctrl|aresetn|emit")
+
+# Each block's table, unit files, suite and harness, and the suite cases tried, in order, against a
+# unit's mutants. A mono suite line names its harness, and a CPD suite line holds the options alone.
+# With a baseline, a test counts only where it passes on an unmutated copy built beside the mutants.
+BLOCKS = {
+    "mono": {
+        "table": "dv/mutants/table.csv",
+        "list": "rtl/dpl_{unit}.f",
+        "files": r"\.v$",
+        "control": CONTROL_WORDS,
+        "suite": "dv/tests/suite.txt",
+        "harness": "harness",
+        "binary": None,
+        "work": "build/mutants",
+        "baseline": False,
+        "candidates": {
+            "fe": ["geom_early", "roi_layout_04", "disable_mid", "large_roi_back_to_back", "odd_beats_68_bilinear",
+                   "req_edges_defects"],
+            "dms": ["random_mix_16", "roi_layout_08", "odd_beats_68_edge", "rgb_half_roi", "random_mix_03",
+                    "reset_mid_edge", "make:dms-unit"],
+            "cal": ["cal_grid_half", "cal_grid", "uniform_12_bilinear", "random_mix_14"],
+            "pol": ["floor_black", "random_mix_07", "uniform_12_bilinear", "over_full_scale_10", "make:pol-unit"],
+            "map": ["random_mix_07", "rgb_malus", "rgb_half_roi", "random_3", "reset_mid", "reset_mid_one_cycle"],
+            "reg": ["commit_last_line", "geom_short", "reset_mid", "err_resp_mid", "shadow_without_commit"],
+            "dma": ["err_resp_mid", "back_to_back", "reset_mid_busy", "throughput_bilinear", "random_mix_08",
+                    "make:dma-unit"],
+            "sts": ["stats_small", "stats_half_odd", "stats_slow_reader", "stats_large", "make:sts-unit"],
+        },
+    },
+    "cpd": {
+        "table": "dv/cpd/mutants/table.csv",
+        "list": "rtl/dpl_cpd.f",
+        "files": r"^rtl/dpl_cpd_{unit}(_\w+)?\.v$",
+        "control": CPD_CONTROL_WORDS,
+        "suite": "dv/cpd/tests/suite.txt",
+        "harness": "cpd-harness",
+        "binary": "build/cpd/obj/Vdpl_cpd_tb",
+        "work": "build/cpd/mutants",
+        "baseline": True,
+        "candidates": {
+            "fe": ["fault_early", "fault_short", "fault_long", "fault_noeol", "fault_extra", "fault_nosof",
+                   "fault_early_line_start", "fault_noeol_mid", "fault_short_super", "fault_long_super",
+                   "fault_extra_super", "fault_nosof_super", "disable_mid", "enable_mid", "saturated_patches",
+                   "saturated_black", "saturated_black_super", "gain_full_scale_8", "gain_full_scale_10",
+                   "size_clamped_small", "odd_beats_bilinear", "reset_mid", "reset_flush_super"],
+            "reg": ["commit_last_line", "early_commit", "early_commit_super", "commit_last_line_back_to_back",
+                    "disable_mid", "enable_mid", "reset_mid", "reset_mid_super", "reset_flush", "fault_short",
+                    "fault_nosof", "bits_reserved", "gain_random", "map_random_bilinear", "saturated_black",
+                    "size_clamped_small", "size_clamped_wide"],
+            "win": ["make:cpd-win-unit", "odd_beats_bilinear", "size_w68_h9", "phase_3_3", "size_w64_h8_super",
+                    "odd_beats_super", "size_w68_h11_super", "latency_bilinear_narrow", "phase_1_1", "phase_3_1",
+                    "saturated_patches", "reset_flush", "reset_mid", "out_long_stalls", "pace_random_gaps",
+                    "size_w5376_h8"],
+            "interp": ["make:cpd-interp-unit", "order_rggb_a", "map_random_bilinear", "map_random_super", "phase_2_1",
+                       "phase_1_2", "phase_3_3", "map_repeat", "saturated_patches", "gain_full_scale_12",
+                       "size_w68_h9", "odd_beats_super"],
+            "stokes": ["make:cpd-interp-unit", "gain_random", "gain_full_scale_12", "gain_full_scale_10",
+                       "gain_full_scale_8", "order_grbg_a", "order_bggr_a", "map_random_bilinear",
+                       "saturated_patches", "req_malus_5328"],
+            "out": ["out_long_stalls", "out_slow_super", "out_long_stalls_super", "pace_random_gaps",
+                    "odd_beats_super", "size_w68_h9", "reset_mid", "reset_flush_slow", "latency_super_narrow",
+                    "commit_last_line_back_to_back", "disable_mid_super", "perf_bilinear_ready60"],
+        },
+    },
+}
+BLOCK = BLOCKS["mono"]
+
 SKIP = re.compile(r"^\s*(//|input|output|module|endmodule|parameter|localparam|`|wire\s*\[|reg\s*\[|"
                   r"integer|genvar|for\s*\(|end\b|begin\b|else\s*begin\s*$)")
 
 
 def unit_files(unit):
-    listing = os.path.join(ROOT, "rtl", "dpl_%s.f" % unit)
-    with open(listing) as handle:
-        return [line.strip() for line in handle if line.strip().endswith(".v")]
+    with open(os.path.join(ROOT, BLOCK["list"].format(unit=unit))) as handle:
+        return [line.strip() for line in handle if re.search(BLOCK["files"].format(unit=unit), line.strip())]
 
 
 def candidate_lines(unit):
@@ -73,7 +128,7 @@ def candidate_lines(unit):
             code = text.split("//")[0]
             if not any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
                 continue
-            kind = "control" if CONTROL_WORDS.search(code) else "data"
+            kind = "control" if BLOCK["control"].search(code) else "data"
             found.append((path, number, kind, text))
     return found
 
@@ -91,15 +146,17 @@ def mutate(text, seed_index):
 
 
 def read_table():
-    if not os.path.exists(TABLE):
+    table = os.path.join(ROOT, BLOCK["table"])
+    if not os.path.exists(table):
         return []
-    with open(TABLE, newline="") as handle:
+    with open(table, newline="") as handle:
         return list(csv.DictReader(handle))
 
 
 def write_table(rows):
-    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
-    with open(TABLE, "w", newline="") as handle:
+    table = os.path.join(ROOT, BLOCK["table"])
+    os.makedirs(os.path.dirname(table), exist_ok=True)
+    with open(table, "w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=FIELDS)
         writer.writeheader()
         writer.writerows(rows)
@@ -122,8 +179,12 @@ def draw(args):
     taken = {(row["file"], row["line"]) for row in rows}
     next_id = max([int(row["id"]) for row in rows] + [0]) + 1
     for unit in args.units:
+        if unit not in BLOCK["candidates"]:
+            print("mutants: no unit %s in this block" % unit)
+            return 1
         lines = [entry for entry in candidate_lines(unit) if (entry[0], str(entry[1])) not in taken]
-        per_kind = {"control": (args.count + 1) // 2, "data": args.count // 2}
+        control = (args.count + 1) // 2 if args.control is None else args.control
+        per_kind = {"control": control, "data": args.count - control}
         for kind, count in per_kind.items():
             pool = [entry for entry in lines if entry[2] == kind]
             for path, number, line_kind, text in shuf(pool, count, args.seed + next_id):
@@ -132,14 +193,15 @@ def draw(args):
                     continue
                 rows.append({"id": str(next_id), "unit": unit, "file": path, "line": str(number),
                              "kind": line_kind, "operator": operator, "old": text.strip(),
-                             "new": new_text.strip(), "test": CANDIDATES[unit][0], "waiver": ""})
+                             "new": new_text.strip(), "test": BLOCK["candidates"][unit][0], "waiver": ""})
                 print("mutants: drew %d %s %s:%d %s" % (next_id, line_kind, path, number, operator))
                 next_id += 1
     write_table(rows)
+    return 0
 
 
 def apply_mutant(row, folder):
-    """Lay out a copy of the RTL in folder, beside links to the rest, and change the one line."""
+    """Lay out a copy of the RTL in folder, beside links to the rest, and change the one line, if any."""
     if os.path.exists(folder):
         shutil.rmtree(folder)
     os.makedirs(folder)
@@ -147,6 +209,8 @@ def apply_mutant(row, folder):
     for name in os.listdir(ROOT):
         if name not in ("rtl", "build", "obj_dir") and not name.startswith("."):
             os.symlink(os.path.join(ROOT, name), os.path.join(folder, name))
+    if row is None:
+        return True
     path = os.path.join(folder, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
@@ -178,13 +242,29 @@ def run_proof(target):
     return "proved" if result.returncode == 0 else "proof-failed"
 
 
-def run_test(folder, command, seed):
-    """Run one suite case against the mutant's harness; a failing exit is a kill."""
-    words = command.split() + ["+verilator+rand+reset+2", "+verilator+seed+%d" % seed]
+def case_command(words, row_id):
+    """The case as the block's suite runner starts it, from random register contents."""
+    if BLOCK["binary"] is None:
+        return words + ["+verilator+rand+reset+2", "+verilator+seed+%s" % row_id]
+    if "--seed" not in words:
+        words = words + ["--seed", "1"]
+    seed = words[words.index("--seed") + 1]
+    return [BLOCK["binary"]] + words + ["+verilator+rand+reset+2", "+verilator+seed+%s" % seed]
+
+
+def run_test(folder, name, command):
+    """Run one suite case against the mutant's harness, logged in its folder; a failing exit is a kill.
+
+    A refused case or a bad command line checks nothing, so it is no kill.
+    """
     try:
-        result = subprocess.run(words, cwd=folder, capture_output=True, text=True, timeout=600)
+        result = subprocess.run(command, cwd=folder, capture_output=True, text=True, timeout=600)
     except subprocess.TimeoutExpired:
         return "timeout"
+    with open(os.path.join(folder, name + ".log"), "w") as log:
+        log.write(result.stdout + result.stderr)
+    if re.search(r": (REFUSED \(|FAIL \(bad command line\))", result.stdout):
+        return "not-run"
     return "killed" if result.returncode != 0 else "survived"
 
 
@@ -195,26 +275,53 @@ def run_target(folder, target):
                                 text=True, timeout=1200)
     except subprocess.TimeoutExpired:
         return "timeout"
+    with open(os.path.join(folder, target + ".log"), "w") as log:
+        log.write(result.stdout + result.stderr)
     return "killed" if result.returncode != 0 else "survived"
 
 
-def run_one(row, suite, search):
-    folder = os.path.join(ROOT, "build", "mutants", "m%s" % row["id"])
+def run_named(folder, name, suite, row_id):
+    """Run a suite case or a make target by its table name; None if the suite has no such case."""
+    if name.startswith("make:"):
+        return run_target(folder, name[len("make:"):])
+    if name not in suite:
+        return None
+    return run_test(folder, name, case_command(suite[name], row_id))
+
+
+def run_baseline(names, suite, jobs):
+    """Build the unmutated copy and run each test on it; only a test that passes there can kill."""
+    folder = os.path.join(ROOT, BLOCK["work"], "base")
+    apply_mutant(None, folder)
+    build = subprocess.run(["make", "-s", BLOCK["harness"]], cwd=folder, capture_output=True, text=True)
+    if build.returncode != 0:
+        print("mutants: the unmutated copy does not build")
+        return {}
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        verdicts = dict(zip(names, pool.map(lambda name: run_named(folder, name, suite, "0"), names)))
+    for name in names:
+        if verdicts[name] not in ("survived", None):
+            print("mutants: %s fails without a mutant (%s), so it kills nothing" % (name, verdicts[name]))
+    return {name: verdict == "survived" for name, verdict in verdicts.items()}
+
+
+def run_one(row, suite, search, usable):
+    folder = os.path.join(ROOT, BLOCK["work"], "m%s" % row["id"])
     if not apply_mutant(row, folder):
         return row, "line-gone"
-    build = subprocess.run(["make", "-s", "harness"], cwd=folder, capture_output=True, text=True)
+    build = subprocess.run(["make", "-s", BLOCK["harness"]], cwd=folder, capture_output=True, text=True)
     if build.returncode != 0:
         return row, "no-build"
-    tests = [row["test"]] + [name for name in CANDIDATES[row["unit"]] if name != row["test"]]
+    tests = [row["test"]] + [name for name in BLOCK["candidates"][row["unit"]] if name != row["test"]]
     verdict = "no-test"
     for name in tests if search else tests[:1]:
-        if name.startswith("make:"):
-            verdict = run_target(folder, name[len("make:"):])
-        else:
-            command = suite.get(name)
-            if command is None:
-                continue
-            verdict = run_test(folder, command, int(row["id"]))
+        if usable is not None and not usable.get(name):
+            verdict = "base-fails" if name in usable else verdict
+            continue
+        result = run_named(folder, name, suite, row["id"])
+        if result is None:
+            continue
+        verdict = result
         if verdict == "killed":
             row["test"] = name
             break
@@ -256,13 +363,21 @@ def copy(args):
 
 
 def read_suite():
+    """The suite's cases as word lists, leaving out the known issues, which fail without a mutant."""
+    path = os.path.join(ROOT, BLOCK["suite"])
     suite = {}
-    with open(os.path.join(ROOT, "dv", "tests", "suite.txt")) as handle:
+    with open(path) as handle:
         for line in handle:
             line = line.strip()
             if line and not line.startswith("#"):
                 name, _, command = line.partition(" ")
-                suite[name] = command.strip()
+                suite[name] = command.split()
+    known = os.path.join(os.path.dirname(path), "known_issues.txt")
+    if os.path.exists(known):
+        with open(known) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    suite.pop(line.split()[0], None)
     return suite
 
 
@@ -274,9 +389,15 @@ def run(args):
         print("mutants: no rows to run")
         return 1
     suite = read_suite()
+    usable = None
+    if BLOCK["baseline"]:
+        names = sorted({row["test"] for row in rows} |
+                       {name for row in rows for name in BLOCK["candidates"][row["unit"]] if args.search})
+        print("mutants: running %d tests on the unmutated copy" % len(names), flush=True)
+        usable = run_baseline(names, suite, args.jobs)
     verdicts = {}
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict in pool.map(lambda row: run_one(row, suite, args.search), rows):
+        for row, verdict in pool.map(lambda row: run_one(row, suite, args.search, usable), rows):
             verdicts[row["id"]] = verdict
             print("mutants: %s %s %s:%s %s (%s)" % (row["id"], verdict, row["file"], row["line"],
                                                      row["operator"], row["test"]), flush=True)
@@ -297,27 +418,31 @@ def run(args):
 
 
 def main():
+    global BLOCK
     parser = argparse.ArgumentParser(description=__doc__)
+    block = argparse.ArgumentParser(add_help=False)
+    block.add_argument("--block", choices=sorted(BLOCKS), default="mono")
     sub = parser.add_subparsers(dest="command", required=True)
-    draw_parser = sub.add_parser("draw")
+    draw_parser = sub.add_parser("draw", parents=[block])
     draw_parser.add_argument("--units", nargs="+", required=True)
     draw_parser.add_argument("--count", type=int, required=True)
+    draw_parser.add_argument("--control", type=int, help="control rows per unit (default: half, rounded up)")
     draw_parser.add_argument("--seed", type=int, default=1)
-    run_parser = sub.add_parser("run")
+    run_parser = sub.add_parser("run", parents=[block])
     run_parser.add_argument("--units", nargs="*")
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--ids", nargs="*", help="run only these rows")
     run_parser.add_argument("--search", action="store_true",
                             help="try the unit's other cases on a survivor and record the one that kills it")
-    copy_parser = sub.add_parser("copy", help="write a row's original and mutated file for a proof")
+    copy_parser = sub.add_parser("copy", parents=[block], help="write a row's original and mutated file for a proof")
     copy_parser.add_argument("--id", required=True)
     copy_parser.add_argument("--out", required=True)
     args = parser.parse_args()
+    BLOCK = BLOCKS[args.block]
     if args.command == "copy":
         return copy(args)
     if args.command == "draw":
-        draw(args)
-        return 0
+        return draw(args)
     return run(args)
 
 
