@@ -39,9 +39,10 @@ test: model-check sram-unit dms-unit pol-unit dma-unit sts-unit suite random-sho
 # The color-polarization demosaic alone
 cpd-test: cpd-model-check cpd-win-unit cpd-interp-unit cpd-suite cpd-random-short
 
-# Coverage and proofs of both blocks
+# Coverage, proofs and mutants of both blocks
 coverage: cpd-coverage
 formal: formal-cpd
+mutants: cpd-mutants
 
 # Draw nothing, run every row of the mutant table
 mutants:

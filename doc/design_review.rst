@@ -314,3 +314,89 @@ part in it found the last three in that fix.
      - the specification ("Tables", "Requests that meet"), and the register
        checker's ``assert_writable_kept``, ``assert_busy_rise`` and
        ``assert_held_*`` in every case
+
+Color-polarization demosaic
+---------------------------
+
+The plan of ``dpl_cpd_top`` was reviewed before design by a reviewer who had
+no part in it, and the first five faults below were fixed in the plan. The
+specification then departed from the plan in the Stokes clamp, and a second
+reviewer who had no part in the block checked the specification as built
+against the plan and found the last two faults. Test names are cases of
+``dv/cpd/tests/suite.txt``, run by ``make cpd-test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - a COMMIT during the last line changes the R gain from 1.0 to 2.0, the
+       map or the mode. The barrier opened when the flush rows left the
+       window, so the old frame's last beats in interpolation and Stokes took
+       the new set, and under back-pressure FRAME_DONE counted FIFO beats
+       against the new geometry
+     - serious
+     - the barrier opens when the frame's last beat is in the output FIFO,
+       superpixel beats are packed before the FIFO, every entry carries an
+       end-of-frame bit, and FRAME_DONE is raised when that beat is taken
+     - ``commit_last_line``, ``commit_last_line_stalls``,
+       ``commit_last_line_back_to_back``, ``make formal-cpd``
+   * - H = 64 with a pending COMMIT to H = 32, and a start of frame after
+       line 40. The beat was taken at the handshake and loaded H = 32, the
+       padding found 40 lines done, and every later frame was 8 rows off
+     - serious
+     - the early start of frame waits in the input register slice while the
+       cut-short frame is padded with its own geometry, and the set loads
+       when the geometry checker takes that beat after the barrier
+     - ``early_commit``, ``early_commit_super``
+   * - with horizontal blanking, the last beat of a row waited for the next
+       row's first beat, because lane 3 needs the next beat's columns, and
+       missed the latency target
+     - minor
+     - the window emits a row's last beat by itself in the cycle after the
+       row's last input beat, under the space signal
+     - ``latency_bilinear_hblank``, ``latency_super_hblank``,
+       ``make cpd-win-unit``
+   * - a white-balance gain of 3.0 with I0 = I90 = 2,800 gives an s0 code of
+       67,200, so unsaturated pixels clip
+     - minor
+     - gains are unsigned Q1.15 below 2.0, and firmware lowers the other
+       gains for a larger ratio
+     - ``gain_full_scale_12``, ``gain_full_scale_10``, ``gain_full_scale_8``
+   * - in bilinear mode with the output ready on 60 % of cycles, the first
+       three rows make no output, so a frame accepts 61.15 % and a target of
+       at least 60 % of valid cycles can fail either way
+     - minor
+     - the target is at least 59 %, counted from the frame's first output
+       beat
+     - ``perf_bilinear_ready60``
+   * - the plan clamps each Stokes component and flags the pixel, but with
+       gains below 2.0 no component of a 12-bit input can reach the ends of
+       its code range, so the clamp and its flag could never act
+     - minor
+     - the Stokes stage has no clamp, a checker asserts the ranges, and the
+       flag bit reports a pixel whose neighbourhood holds a pixel below its
+       black level
+     - the Stokes checker's range assertions in every case,
+       ``make cpd-interp-unit`` extremes, ``saturated_black``,
+       ``saturated_black_super``
+   * - two 5,328 × 64 frames with no vertical blanking: the second start of
+       frame waits at the barrier for the flush, so acceptance is about
+       95.5 % and the latency of its first lines exceeds the target, while
+       the performance section stated neither condition
+     - minor
+     - the specification states the targets for one frame or for frames
+       that follow at least four lines of vertical blanking
+     - specification text; ``perf_*`` run one frame
+   * - an early start of frame while the open frame is padded, then a
+       disable: the specification counted every rule from the cycle in which
+       the front end handles a beat, so codes 3 and 4 could be read as
+       recorded at the padding's start or never
+     - minor
+     - codes 3 and 4 are recorded in the cycle in which the front end first
+       sees the beat and starts the padding
+     - specification text; ``fault_early``, ``fault_early_line_start``
+       (the testbench refuses a disable together with a fault)
