@@ -77,6 +77,12 @@ stands for every case that starts with it.
        next load so that the next frame shows the bank's old value
      - ``reload_busy_write_*``
      - 
+   * - A table load started while a commit that changes the table's bank is
+       pending: the writable bank follows the shadow selection, the load
+       spans the next frame's start of frame, and no frame reads a torn bank
+     - ``load_pending_cal``, ``load_pending_tone``, ``load_pending_defect``,
+       ``shadow_without_commit``
+     - 
    * - Tile statistics and bank release
      - ``stats_*``
      - ``dpl_sts_tb.cpp``
