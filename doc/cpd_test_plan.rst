@@ -1,6 +1,65 @@
 Color-polarization demosaic test plan
 =====================================
 
+The block is verified at the top level against its transaction-level
+reference model (``dv/cpd/model``), which was written from the
+specification alone. Every case of ``dv/cpd/tests/suite.txt`` compares
+every output beat (components, flags, ``tkeep``, ``tuser`` and ``tlast``)
+with the model bit for bit, counts Wout × Hout pixels per frame from the
+stream's own markers, checks FRAME_DONE and ``irq`` against the frame's last
+beat, and reads ``ERR``, ``ERR_FIRST``, ``STATUS`` and ``FRAME_COUNT``
+against the model. Bound checkers on every unit and on the top run in every
+case. ``make cpd-test`` runs the suite, a fixed draw of 48 random
+configurations, the model's self-test and NumPy check, and the unit
+testbenches of the window and of interpolation with Stokes.
+
+Cases
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Cases
+   * - both modes, the four Bayer orders with two polarizer layouts each
+     - ``order_*``
+   * - the sixteen readout phases of the map
+     - ``phase_*``
+   * - a random permutation, and a map that is not one (geometry and flags only)
+     - ``map_random_*``, ``map_repeat``
+   * - W = 64, 68, 72, 5,324, 5,328 and 5,376, H = 8 to 11, 4,099 and 8,192, and
+       GEOM values that clamp
+     - ``size_*``
+   * - odd beat counts with lines and frames back to back
+     - ``odd_beats_*``
+   * - gains just below 2.0 on full-scale unsaturated pixels, saturated pixels
+       beside black-level clamps, the reserved bits code
+     - ``gain_*``, ``saturated_*``, ``bits_reserved``
+   * - random input gaps, long output stalls and slow output
+     - ``pace_random_gaps``, ``out_*``
+   * - each of the six geometry faults, followed by clean frames
+     - ``fault_*``
+   * - an early start of frame with a pending COMMIT that changes H and the mode
+     - ``early_commit``, ``early_commit_super``
+   * - COMMIT during the last line changing gain, map and mode under slow output
+     - ``commit_last_line*``
+   * - disable and enable in mid-frame
+     - ``disable_mid*``, ``enable_mid``
+   * - reset in mid-traffic and in the flush, each followed by a register
+       access and a stream beat in the first cycle after reset
+     - ``reset_mid*``, ``reset_flush*``
+   * - throughput and latency targets of the specification
+     - ``perf_*``, ``latency_*``, ``req_malus_5328``
+
+The testbench cannot time two requests into one cycle from the ports, so
+the rows of "Requests that meet" that need a COMMIT, a shadow write or a
+disable in the cycle in which the front end handles a start of frame, a W1C
+write in the cycle of the event that sets the bit, and a read and a write of
+one register in one cycle are not run. For a disable or enable in mid-frame
+the testbench holds the input and keeps the output ready until the front
+end's timing is fixed, so those cases run with the input register slice
+empty. ``FRAME_COUNT`` does not wrap in any case.
+
 Scenes and independent checks
 -----------------------------
 
