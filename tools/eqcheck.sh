@@ -1,12 +1,14 @@
 #!/bin/sh
 # Equivalence of a netlist with the current RTL
-# Words: netlist, hints folder (may be empty), work folder, wall budget in seconds
+# Words: netlist, hints folder (may be empty), work folder, wall budget in
+# seconds, and the top (dpl_top unless given)
 set -u
 
 netlist="$1"
 hints="$2"
 work="$3"
 budget="$4"
+top="${5:-dpl_top}"
 root=$(pwd -P)
 
 fail() {
@@ -27,7 +29,7 @@ mkdir "$work/in" || fail "cannot make $work/in"
 
 # Write the reference of the current RTL
 echo "eqcheck: writing the reference of the RTL"
-gatesyn tools/synth.tcl "$root" "$work/in" reference > "$work/reference.log" 2>&1 \
+gatesyn tools/synth.tcl "$root" "$work/in" reference "$top" > "$work/reference.log" 2>&1 \
   || { tail -20 "$work/reference.log"; fail "the reference could not be written"; }
 [ -s "$work/in/ref.v" ] && [ -s "$work/in/liberty.txt" ] || fail "the reference or its library list is missing"
 
@@ -56,8 +58,8 @@ cat > "$work/job.yaml" <<EOF
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
-verilog_design1_top: 'dpl_top'
-verilog_design2_top: 'dpl_top'
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
 liberty_files: [$libraries]
 mode: replace
 golden_x: free
@@ -72,7 +74,7 @@ log_file: 'eqcheck.log'
 EOF
 
 # Prove, in the work folder with the inputs one folder below
-echo "eqcheck: proving $netlist against the RTL, budget ${budget} s"
+echo "eqcheck: proving $netlist against the RTL of $top, budget ${budget} s"
 (cd "$work" && eqcheck --config job.yaml)
 status=$?
 verdict=$(grep -h 'Verdict:' "$work/eqcheck.log" | tail -1)
