@@ -65,3 +65,52 @@ The following were not run, and a tape-out needs them:
 * simulation of the routed netlist, or any simulation with back-annotated
   delays (the netlist tests run on the synthesized netlist without delays);
 * scan insertion and test patterns.
+
+Color-polarization demosaic
+---------------------------
+
+The color-polarization demosaic (``dpl_cpd_top``) must pass the same
+release checks as the mono block. Its own targets run the same recipes on
+its netlist. Run them in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - What it checks
+   * - ``make cpd-pnr``
+     - synthesizes the block with ``make cpd-synth``, places and routes it
+       whole in ``build/cpd/pnr/dpl_cpd_top``, and reads the flow's reports
+       with the criteria of ``make pnr``.
+   * - ``make cpd-equiv``
+     - proves the synthesized netlist equal to the RTL of ``dpl_cpd_top``,
+       from one cycle of reset, with the memory macros compared at their
+       pins.
+   * - ``make cpd-equiv EQ_NETLIST=build/cpd/pnr/dpl_cpd_top/results/asap7/dpl_cpd_top/base/6_final.v``
+     - proves the routed netlist equal to the RTL.
+   * - ``make cpd-gl-reset``
+     - starts the synthesized netlist from unknown state in four-state
+       simulation. Every ready must be low in reset and high in the first
+       cycle after it, and ``m_axis_stokes_tvalid``, ``s_axil_bvalid``,
+       ``s_axil_rvalid`` and ``irq`` must be low from the first edge. Every
+       control output must stay known after reset. ``ID`` is read in the
+       first cycle after reset, and then every register of the register
+       table must read its reset value (``STATUS`` reads 0x1).
+   * - ``make cpd-gl-test``
+     - runs two cases on the synthesized netlist with the C++ testbench and
+       the reference model: a 64 × 8 frame in bilinear mode and a 68 × 9
+       frame in superpixel mode, each twice.
+
+The block uses the mono block's constraints (``syn/dpl_top.sdc``) unchanged,
+because its ports have the same clock, reset and half-cycle interface
+budgets. The layout settings of ``syn/pnr/config.mk`` are shared too, except
+the hold margin of the timing repair, which is 45 ps for this block. Its
+576-bit output stream is padded for hold at the fast corner, and the routed
+clock tree there arrives sooner than the global-route estimate on which the
+repair works.
+
+The block is laid out whole with its 73 memory macros (63 single-port
+256 × 32 macros and 10 register-file 64 × 64 macros). The flow takes about
+5 minutes on 4 cores. What was not run is the same as for the mono block
+(see "What the layout covers"). The netlist tests run on the synthesized
+netlist unless you name the routed one with ``GL_NETLIST``.
