@@ -33,3 +33,12 @@ foreach clock [all_clocks] {
   set_clock_latency -source $middle $clock
   puts "Port clock $name: source latency $middle, between $early and $late"
 }
+
+# Hold repair with room for the port padding
+# The flow's own repair after global routing stops once its new buffers
+# reach a fifth of the design, and the outputs alone need about half the
+# corners' spread each at the fast corner, so this pass, before global
+# routing, may add up to two fifths.
+estimate_parasitics -placement
+repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 40 -verbose
+detailed_placement
