@@ -45,18 +45,12 @@ export MACRO_PLACE_HALO = 2 2
 export PLACE_DENSITY ?= 0.60
 
 # Timing repair
-# Hold is padded 25 ps past zero because the final extraction sees more
-# than the global-route estimate that the repair works on. A 10 ps pad left
-# a port path of dpl_reg 4 ps short of hold at the slow corner.
-# The color-polarization demosaic takes 45 ps, because its 576-bit output
-# is padded for hold at the fast corner, where the routed clock tree arrives
-# about 20 ps sooner than the global-route estimate. 25 ps left 368 output
-# bits up to 14 ps short. At 45 ps the hold repair stops at its buffer
-# limit, and 16 output bits stay up to 18 ps short.
-ifeq ($(DESIGN_NAME),dpl_cpd_top)
+# Hold is padded 45 ps past zero because the final extraction sees more
+# than the global-route estimate that the repair works on. The routed clock
+# tree at the fast corner arrives about 20 ps sooner than that estimate, and
+# 25 ps left 368 of the color-polarization demosaic's output bits up to 14 ps
+# short and one port of dpl_reg 10 ps short at the fast corner.
 export HOLD_SLACK_MARGIN ?= 45
-endif
-export HOLD_SLACK_MARGIN ?= 25
 export SETUP_SLACK_MARGIN ?= 0
 export TNS_END_PERCENT = 100
 
