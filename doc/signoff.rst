@@ -103,14 +103,13 @@ its netlist. Run them in this order:
 
 The block uses the mono block's constraints (``syn/dpl_top.sdc``) unchanged,
 because its ports have the same clock, reset and half-cycle interface
-budgets. The layout settings of ``syn/pnr/config.mk`` are shared too, except
-the hold margin of the timing repair, which is 45 ps for this block. Its
-576-bit output stream is padded for hold at the fast corner, and the routed
-clock tree there arrives sooner than the global-route estimate on which the
-repair works.
+budgets. The layout settings of ``syn/pnr/config.mk`` and the hooks are
+shared too. Its 576-bit output stream is padded for hold at the fast
+corner, which takes more buffers than the flow's own repair adds, so the
+hook before global routing runs one more hold repair with room for them.
 
 The block is laid out whole with its 73 memory macros (63 single-port
 256 × 32 macros and 10 register-file 64 × 64 macros). The flow takes about
-5 minutes on 4 cores. What was not run is the same as for the mono block
+8 minutes on 4 cores. What was not run is the same as for the mono block
 (see "What the layout covers"). The netlist tests run on the synthesized
 netlist unless you name the routed one with ``GL_NETLIST``.

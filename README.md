@@ -20,6 +20,10 @@ This is release 1.1 (`VERSION` reads 0x00010001). The specification is
 [doc/interface.rst](doc/interface.rst). The register header for software is
 [sw/dpl_regs.h](sw/dpl_regs.h).
 
+The repository also holds the first companion block, the
+color-polarization demosaic `dpl_cpd_top`, which is usable alone and has
+its own section below.
+
 ## Features
 
 - AXI4-Stream video input, four 16-bit pixels a beat, RAW8, RAW10 or RAW12,
@@ -73,12 +77,12 @@ names with their versions and commands.
 
 | Command | What it does |
 | --- | --- |
-| `make test SEED=7` | model checks, unit testbenches, the model's transpose check, a fixed draw of 48 random configurations and the suite of `dv/tests/suite.txt` |
-| `make lint` | Verilator `-Wall` and slang on the shipped build |
-| `make elab` | the synthesis tool's elaboration check for latches, loops and bad drivers |
-| `make coverage` | line and branch coverage of the RTL and the test plan's cover points, with Verilator |
-| `make formal` | the proofs of the DMA's burst accounting and the statistics forwarding |
-| `make mutants` | runs the 30 rows of the mutant table `dv/mutants/table.csv` |
+| `make test SEED=7` | model checks, unit testbenches, the model's transpose check, a fixed draw of 48 random configurations and the suite of `dv/tests/suite.txt`, then `make cpd-test` |
+| `make lint` | Verilator `-Wall` and slang on the shipped builds of both blocks |
+| `make elab` | the synthesis tool's elaboration check of both blocks for latches, loops and bad drivers |
+| `make coverage` | line and branch coverage of the RTL and the test plan's cover points, with Verilator, then `make cpd-coverage` |
+| `make formal` | the proofs of the DMA's burst accounting and the statistics forwarding, then `make formal-cpd` |
+| `make mutants` | runs the 30 rows of the mutant table `dv/mutants/table.csv`, then `make cpd-mutants` |
 | `make random N=200 RSEED=1` | draws N configurations over the testbench's whole option space and runs them |
 | `make dms-quality` | RMS error of bilinear and edge demosaic against the true Stokes values on synthetic scenes |
 | `make pol-study` | the fixed-point study of the polarization datapath |
@@ -103,11 +107,11 @@ obj_dir/Vdpl_tb --scene malus --w 5328 --h 64 --bits 12 --mosaic 90,45,135,0 --d
 
 | Folder | Contents |
 | --- | --- |
-| `rtl/` | the RTL, one module per file, with `.f` file lists (`rtl/dpl_top.f` is the whole block) |
-| `dv/` | testbench top, C++ harness, reference model, bound checkers, unit testbenches and the test suite |
+| `rtl/` | the RTL, one module per file, with `.f` file lists (`rtl/dpl_top.f` is the whole mono block, `rtl/dpl_cpd.f` the whole color-polarization demosaic) |
+| `dv/` | testbench top, C++ harness, reference model, bound checkers, unit testbenches and the test suite, with those of the color-polarization demosaic in `dv/cpd/` |
 | `doc/` | specification, design review, test plan, fixed-point study and release sign-off |
 | `syn/` | timing constraints, layout settings and memory macro models |
-| `sw/` | register header |
+| `sw/` | register headers |
 | `scripts/` | lint, table generators, the mutant script and the layout report reader |
 | `tools/` | everything that names the team's own tools |
 
@@ -210,6 +214,138 @@ output known, and reads `ID` and `STATUS` in the first cycles after it
 and statistics over two frames against the reference model, with 0
 mismatches (`make gl-test`).
 
+## Color-polarization demosaic
+
+`dpl_cpd_top` is the first companion block. It serves sensors whose 4×4
+super-pixel puts a 2×2 Bayer pattern over 2×2 micropolarizer blocks, and
+it puts out s0, s1 and s2 of red, green and blue for every pixel on a
+576-bit AXI4-Stream, four pixels a beat. It has its own ports, registers,
+file list (`rtl/dpl_cpd.f`), specification
+([doc/cpd_interface.rst](doc/cpd_interface.rst)), register header
+([sw/dpl_cpd_regs.h](sw/dpl_cpd_regs.h)), reference model and testbench,
+and it shares only the primitives (`dpl_fifo`, `dpl_skid`, the RAM
+wrappers and `rtl/dpl_defs.vh`) with the mono block. `VERSION` reads
+0x00010000.
+
+```
+ s_axis_video ──► dpl_cpd_fe ──► dpl_cpd_win ──► dpl_cpd_interp ──► dpl_cpd_stokes ──► dpl_cpd_out ──► m_axis_stokes
+   (64-bit,       geometry,      six line        sixteen           per-color         packing,          (576-bit,
+    4 pixels)     black level    buffers,        channels,         s0, s1, s2,       output FIFO,       4 pixels)
+                  per quadrant   7×7 window      bilinear or       white balance     space signal
+                                                 superpixel
+ s_axil ◄──► dpl_cpd_reg: shadow and active sets, status, errors, irq
+```
+
+### Features
+
+- The mono block's input stream and its geometry checker's six error
+  codes, with an early start of frame held in the input register slice
+  while the cut-short frame is padded with its own geometry.
+- A 4×4 channel map (`MAP0`, `MAP1`) that takes any permutation of the
+  sixteen (quadrant, angle) codes, so every Bayer order, polarizer layout
+  and readout phase works.
+- Full-scale clamp with a saturated flag, black level per quadrant with a
+  black-clamped flag, and alignment of RAW8 and RAW10 to 12 bits.
+- Six line buffers in single-port SRAM, two beats a word, with an odd last
+  beat in flops, and a border rule that reads the pixel four positions
+  further in, so every channel keeps its phase for any W and H.
+- Separable bilinear interpolation of all sixteen channels on the pitch-4
+  lattice, exact in 12.4 with shift and add only, or superpixel output of
+  one pixel per 4×4 block.
+- Per-color Stokes with Gr and Gb averaged per angle, a white-balance gain
+  per color in Q1.15 with 36 multiplies a clock, and round-half-up output
+  codes that match the mono block's S0, S1 and S2 planes.
+- Superpixel packing before the output FIFO, `tkeep` on the partial last
+  beat of a line, FRAME_DONE when the frame's last beat is taken, and a
+  frame barrier at the FIFO, so a commit never changes a frame in flight.
+
+### Build and test
+
+| Command | What it does |
+| --- | --- |
+| `make cpd-test SEED=7` | the model's self-test and NumPy check, the window and datapath unit testbenches, the suite of `dv/cpd/tests/suite.txt` and a fixed draw of 48 random configurations (also part of `make test`) |
+| `make cpd-random N=200 RSEED=1` | draws N configurations over the testbench's whole option space and runs them |
+| `make cpd-coverage` | line, branch and cover-point coverage of the block (also part of `make coverage`) |
+| `make formal-cpd` | the proof of the output FIFO's accounting (also part of `make formal`) |
+| `make cpd-mutants` | the 30 rows of `dv/cpd/mutants/table.csv` (also part of `make mutants`) |
+| `make cpd-synth` | synthesis of the block for ASAP7 at the slow corner |
+| `make cpd-pnr` | synthesis, then placement and routing of the whole block at both corners, and the report check |
+| `make cpd-gl-test`, `make cpd-gl-reset` | the synthesized netlist in the simulator: two top-level cases, and reset from unknown state |
+| `make cpd-equiv` | equivalence of a synthesized or routed netlist (`EQ_NETLIST=`) with the RTL |
+
+The testbench binary is `build/cpd/obj/Vdpl_cpd_tb`, for example:
+
+```
+build/cpd/obj/Vdpl_cpd_tb --scene malus --w 5328 --h 64 --bits 12 --mode bilinear --map rggb --out-ready 0.6 --seed 7
+```
+
+### Measured results
+
+| Result | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| input accepted, output always ready, 5,328 × 64 | ≥ 99 % | 100.00 % in bilinear and superpixel (`perf_bilinear_ready`, `perf_super_ready`) | `make cpd-test` |
+| input accepted, superpixel, output ready on a random 60 % | ≥ 99 % | 100.00 % (`perf_super_ready60`) | `make cpd-test` |
+| input accepted from the first output beat, bilinear, output ready on a random 60 % | ≥ 59 % | 60.06 % (`perf_bilinear_ready60`) | `make cpd-test` |
+| latency, output always ready | ≤ 3 line periods + 128 cycles | 3 line periods + 17 (bilinear) and + 20 (superpixel), also with 300 and 400 cycles of horizontal blanking (`perf_*_ready`, `latency_*_hblank`) | `make cpd-test` |
+| model against the NumPy and SciPy recomputation | exact | exact on 200 small frames | `make cpd-test` |
+| RTL line and branch coverage | ≥ 90 % | 100 % of 311 line and 248 branch points, no exclusions | `make cpd-coverage` |
+| test plan cover points | all hit | 36 of 36 | `make cpd-coverage` |
+| mutants killed or waived | 30 of 30, at most 2 waived | 24 killed, 5 proved equivalent, 1 waived (row 20) | `make cpd-mutants` |
+
+`make formal-cpd` proves the output FIFO's accounting at a FIFO depth of 8
+with four beats in flight: no push while full, the space signal's headroom,
+the packer's count and `frame_written` on the end-of-frame beat, without a
+bound. The order and content of the beats, each taken exactly once, and
+FRAME_DONE after the frame is in the FIFO are checked to a depth of 18
+cycles only.
+
+### Synthesis and layout
+
+Synthesis for ASAP7 at the slow corner (`make cpd-synth`, 1,876 ps clock)
+gives 62,745 cells, 12,658 of them registers, and 32,694 µm², macros
+included. Its layout estimate meets the clock with 3 ps to spare, on the
+path from the white-balance gain register into the Stokes products.
+
+| Unit | Cells | Area (µm²) |
+| --- | --- | --- |
+| `dpl_cpd_reg` | 2,133 | 278 |
+| `dpl_cpd_fe` | 1,523 | 201 |
+| `dpl_cpd_win` | 11,547 | 23,426 |
+| `dpl_cpd_interp` | 17,620 | 2,278 |
+| `dpl_cpd_stokes` | 22,837 | 3,104 |
+| `dpl_cpd_out` | 6,994 | 3,402 |
+
+The line buffers map to 63 single-port 256 × 32 macros and the output FIFO
+to 10 register-file 64 × 64 macros.
+
+`make cpd-pnr` lays out the whole block from the same layout settings
+(`syn/pnr/config.mk`) and constraints (`syn/dpl_top.sdc`) as the mono
+block, at 1,876 ps, in about 8 minutes on 4 cores.
+
+| Result | Target | Measured (`make cpd-pnr`) |
+| --- | --- | --- |
+| unrouted nets | 0 | 0 |
+| router DRC violations | 0 | 0 |
+| ports with separate minimum and maximum delays | all | 834 of 834 |
+| setup WNS / TNS, WC | ≥ 0 | +148.9 ps / 0 |
+| hold WNS / TNS, WC | ≥ 0 | +80.0 ps / 0 |
+| setup WNS / TNS, BC | ≥ 0 | +441.6 ps / 0 |
+| hold WNS / TNS, BC | ≥ 0 | +22.0 ps / 0 |
+| area, utilization | | 36,468 µm², 44.0 % |
+
+The worst setup path runs from `m_axis_stokes_tready` into the register
+block's count of frames done, and the worst hold path at BC from the output
+FIFO to a `tdata` port. Hold repair adds about 25,500 buffers, most of them
+at the line-buffer macros' data pins and the 576 output bits, because the
+one port clock latency is about 100 ps later than the fast corner's tree.
+
+The equivalence checker proves the synthesized and the routed netlists
+equal to the RTL (`make cpd-equiv`, about a minute each), the synthesized
+netlist leaves reset from unknown state with every control output known
+and reads every register's reset value (`make cpd-gl-reset`), and it passes
+a bilinear 64 × 8 and a superpixel 68 × 9 case over two frames against the
+reference model (`make cpd-gl-test`).
+
 ## Known issues
 
 Each line is a missed target, a check not yet run or a weakness found by a
@@ -301,3 +437,30 @@ hang in the specified range of operation.
   or the `kept` defect pattern.
 - Reserved `FORMAT.LAYOUT` values (not a permutation) keep the geometry and
   the writes, but the plane values are undefined.
+- Color-polarization demosaic: the testbench can't time two requests into
+  one cycle from the ports, so the rows of "Requests that meet" that need a
+  COMMIT, a shadow write or a disable in the cycle in which the front end
+  handles a start of frame, a W1C write in the cycle of the event that sets
+  the bit, or a read and a write of one register in one cycle are not run.
+  Disable and enable in mid-frame run only with the input register slice
+  empty, and `FRAME_COUNT` never wraps in a case.
+- Color-polarization demosaic: the testbench refuses more than one mid-run
+  event, a fault together with an early commit, and the latency target with
+  any event or fault. H = 8,192 runs at W = 64 only, and the largest frame
+  (5,376 × 8,192) is not simulated.
+- Color-polarization demosaic: `make formal-cpd` checks the order and
+  content of the output FIFO's beats and FRAME_DONE after the frame is in
+  the FIFO to 18 cycles only, because unbounded runs did not converge in
+  about 10 minutes, and it compares one data bit and both flags of each
+  pixel, which move under the same enables as the other bits.
+- Color-polarization demosaic: mutant row 20 is waived. It reads two bits
+  past the top of `act_width` in a difference stored in 10 bits, so it
+  equals the original under the language rules and in simulation, but the
+  open equivalence front ends read the out-of-range select as unknown and
+  can't prove it.
+- Color-polarization demosaic: Verilator counts 311 line and 248 branch
+  points in the block, one per block of statements, so its 100 % is a
+  coarse measure. The unit testbenches are not merged into the figures.
+- Color-polarization demosaic: the window's line buffer and the geometry
+  checker repeat the mono block's technique in modules of their own,
+  because the block shares only the primitives with the mono block.
