@@ -970,9 +970,12 @@ void CpdBench::handle_irq() {
     fail("GEOM_ERR is set more often (%llu) than geometry errors were recorded (%llu)",
          static_cast<unsigned long long>(errors_seen_), static_cast<unsigned long long>(recorded));
 
+  // Only a write that carries FRAME_DONE clears it
   write(DPL_CPD_IRQ_STATUS, status);
-  clear_taken_cycle_ = write_taken_cycle_;
-  clear_done_cycle_ = write_done_cycle_;
+  if (status & DPL_CPD_IRQ_FRAME_DONE) {
+    clear_taken_cycle_ = write_taken_cycle_;
+    clear_done_cycle_ = write_done_cycle_;
+  }
 
   // STATUS.FRAME counts the frames whose last beat was taken
   const uint32_t state = read(DPL_CPD_STATUS);
