@@ -130,7 +130,7 @@ default seed. The targets are those of the requirements.
 | worst DoLP16 error inside the accuracy bounds, 8, 10 and 12 bits | ≤ 32 codes (2⁻¹¹) | 4.80, 5.00 and 4.88 codes; 7.23 over every s0 mantissa | `make pol-study` |
 | worst AoLP16 error inside the accuracy bounds, 8, 10 and 12 bits | ≤ 0.05° | 0.0034°, 0.0036° and 0.0036° | `make pol-study` |
 | polarization RTL against the study's fixed-point model | bit-exact | bit-exact on 200,000 vectors a seed | `make pol-unit` |
-| RTL line coverage (Verilator points, after the listed exclusions) | ≥ 90 % | 99.9 % (90.2 % without the exclusions) | `make coverage` |
+| RTL line coverage (Verilator points, after the listed exclusions) | ≥ 90 % | 99.9 % (90.3 % without the exclusions) | `make coverage` |
 | RTL branch coverage | ≥ 90 % | 99.5 % (99.3 % without the exclusions) | `make coverage` |
 | test plan cover points | all hit | 66 of 66 | `make coverage` |
 | mutants killed or waived | 30 of 30, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived (rows 8 and 26) | `make mutants` |
@@ -160,21 +160,21 @@ alone, and an "all" edge also steps DoLP and AoLP.
 ### Synthesis and layout
 
 Synthesis for ASAP7 at the slow corner (`make synth`, 1,876 ps clock) gives
-254,912 cells, 69,562 of them registers, and 127,273 µm², macros included.
-Its layout estimate meets the clock with 5 ps to spare. The synthesis tool
+264,428 cells, 69,564 of them registers, and 127,901 µm², macros included.
+Its layout estimate meets the clock with 17 ps to spare. The synthesis tool
 trades spare time for area once the clock is met, so that margin is small
 by construction.
 
 | Unit | Cells | Area (µm²) |
 | --- | --- | --- |
-| `dpl_reg` | 8,587 | 1,323 |
-| `dpl_fe` | 20,182 | 29,273 |
-| `dpl_dms` | 22,202 | 18,217 |
-| `dpl_cal` | 87,629 | 33,981 |
-| `dpl_pol` | 31,395 | 5,578 |
-| `dpl_map` | 40,462 | 5,196 |
-| `dpl_sts` | 17,726 | 22,901 |
-| `dpl_dma` | 26,693 | 10,801 |
+| `dpl_reg` | 8,852 | 1,341 |
+| `dpl_fe` | 19,948 | 29,269 |
+| `dpl_dms` | 22,340 | 18,224 |
+| `dpl_cal` | 93,935 | 34,411 |
+| `dpl_pol` | 31,896 | 5,610 |
+| `dpl_map` | 41,623 | 5,252 |
+| `dpl_sts` | 17,874 | 22,918 |
+| `dpl_dma` | 27,919 | 10,872 |
 
 The memories map to 120 single-port 128 × 64 macros, 119 single-port
 256 × 32 macros and 25 register-file 128 × 64 macros.
@@ -191,15 +191,15 @@ fast (BC) corners.
 | unrouted nets | 0 | 0 |
 | router DRC violations | 0 | 0 |
 | ports with separate minimum and maximum delays | all | 551 of 551 |
-| setup WNS / TNS, WC | ≥ 0 | +89.2 ps / 0 |
-| hold WNS / TNS, WC | ≥ 0 | +53.6 ps / 0 |
-| setup WNS / TNS, BC | ≥ 0 | +346.7 ps / 0 |
-| hold WNS / TNS, BC | ≥ 0 | +8.9 ps / 0 |
-| area, utilization | | 146,470 µm², 45.0 % |
+| setup WNS / TNS, WC | ≥ 0 | +104.0 ps / 0 |
+| hold WNS / TNS, WC | ≥ 0 | +82.9 ps / 0 |
+| setup WNS / TNS, BC | ≥ 0 | +369.5 ps / 0 |
+| hold WNS / TNS, BC | ≥ 0 | +8.6 ps / 0 |
+| area, utilization | | 147,401 µm², 45.1 % |
 
-The worst setup path at WC runs from `s_axil_wvalid` into the register
-block's write data, and the worst hold path at BC is inside the demosaic
-line buffer.
+The worst setup path at WC runs inside the polarization unit's gain
+product, and the worst hold path at BC from the register block's read
+state to `s_axil_rvalid`.
 The port delays refer to a virtual clock that takes the clock tree's
 insertion delay (the neighbours' registers are clocked by the same tree),
 and one latency, midway between the corners' trees, serves both corners.
@@ -396,20 +396,16 @@ hang in the specified range of operation.
   testbench holds the video while it commits, and no case writes a bank
   field while a commit is pending. The register checker's assertions on the
   writable bank and the busy bits would check both, but no case drives them.
-- The synthesis, layout, netlist and coverage figures above were measured
-  on release 1.0. Release 1.1 changes only the register block (writable
-  banks, busy bits, `SLVERR` and `ERR.TABLE_BUSY`). It has passed
-  `make lint`, `make elab`, `make model-check`, `make suite` and
-  `make random-short`, but it has not been synthesized, laid out, proved
-  equivalent or measured for coverage again, and no cover point of the test
-  plan counts a dropped table write yet.
+- No cover point of the test plan counts a dropped table write yet.
 - No case changes the enabled planes while an older frame drains under slow
   memory. The space signal counts every plane FIFO, and the FIFO overflow
   assertion runs in every case.
 - The layout's port timing uses one port clock latency for both corners,
   midway between the corners' clock trees, so each corner's port paths are
   timed against a latency up to about 160 ps from its own tree. Hold at the
-  fast corner has 8.9 ps to spare. `aresetn` reaches the port readies
+  fast corner has 8.6 ps to spare, and hold repair adds about 144,000
+  buffers to the mono block and about 25,500 to the color-polarization
+  demosaic, most of them at macro data pins and output ports. `aresetn` reaches the port readies
   through the reset's buffer tree, which the specification's combinational
   gating needs.
 - Synthesis merges the per-coefficient copies of the calibration unit's
@@ -423,7 +419,7 @@ hang in the specified range of operation.
   gate fault in the DMA, in a job without the reset cycle, ended undecided
   at the 3,600 s budget. An undecided run fails the check.
 - The coverage figures come from the top-level suite only; the unit
-  testbenches are not merged in. Line coverage is 90.2 % before the
+  testbenches are not merged in. Line coverage is 90.3 % before the
   exclusions of `dv/coverage/exclusions.txt`, most of which is the
   calibration reciprocal table, of which a frame reads one entry.
 - The cover point of bursts cut at a 4 KB boundary judges from the burst's
