@@ -457,6 +457,9 @@ hang in the specified range of operation.
 - Color-polarization demosaic: Verilator counts 311 line and 248 branch
   points in the block, one per block of statements, so its 100 % is a
   coarse measure. The unit testbenches are not merged into the figures.
-- Color-polarization demosaic: the window's line buffer and the geometry
-  checker repeat the mono block's technique in modules of their own,
-  because the block shares only the primitives with the mono block.
+- Color-polarization demosaic: the geometry checker, the window's line
+  buffer and the AXI4-Lite port repeat the mono block's logic in modules of
+  their own, and the testbench's AXI4-Lite driver repeats the mono
+  harness's, because the block shares only the primitives with the mono
+  block. Shared modules for them would remove about 200 repeated lines of
+  RTL, but would change the mono block's released files.
