@@ -461,5 +461,5 @@ hang in the specified range of operation.
   buffer and the AXI4-Lite port repeat the mono block's logic in modules of
   their own, and the testbench's AXI4-Lite driver repeats the mono
   harness's, because the block shares only the primitives with the mono
-  block. Shared modules for them would remove about 200 repeated lines of
-  RTL, but would change the mono block's released files.
+  block. Shared modules would remove the repeats, but would change the
+  mono block's released files.
