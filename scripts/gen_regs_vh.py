@@ -13,6 +13,8 @@ BLOCKS = [
     ("dpl_regs.h", "dpl_regs.vh", "DPL_", "DPL_REG_", "Dipolog-ISP"),
     ("dpl_cpd_regs.h", "dpl_cpd_regs.vh", "DPL_CPD_", "DPL_CPD_REG_",
      "Dipolog-ISP color-polarization demosaic"),
+    ("dpl_hdr_regs.h", "dpl_hdr_regs.vh", "DPL_HDR_", "DPL_HDR_REG_",
+     "Dipolog-ISP HDR merge and temporal denoiser"),
 ]
 
 DEFINE = re.compile(r"^#define\s+(DPL_\w+)(\(([\w\s,]*)\))?(\s+(.*?))?\s*(/\*.*\*/)?\s*$")
