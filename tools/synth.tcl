@@ -15,10 +15,12 @@ if {$top eq ""} {
 array set file_list {
   dpl_top dpl_top.f
   dpl_cpd_top dpl_cpd.f
+  dpl_hdr_top dpl_hdr.f
 }
 array set units {
   dpl_top {dpl_reg dpl_fe dpl_dms dpl_cal dpl_pol dpl_map dpl_sts dpl_dma}
   dpl_cpd_top {dpl_cpd_reg dpl_cpd_fe dpl_cpd_win dpl_cpd_interp dpl_cpd_stokes dpl_cpd_out}
+  dpl_hdr_top {dpl_hdr_reg dpl_hdr_fe dpl_hdr_rd dpl_hdr_norm dpl_hdr_motion dpl_hdr_update dpl_hdr_wr dpl_hdr_out}
 }
 if {![info exists file_list($top)]} {
   puts "synth: unknown top $top"
