@@ -87,7 +87,7 @@
 // unit's figure counts from the beat that releases a stored beat.
 `define DPL_HDR_FE_LATENCY 2
 `define DPL_HDR_NORM_LATENCY 4
-`define DPL_HDR_MOTION_LATENCY 4
+`define DPL_HDR_MOTION_LATENCY 7
 `define DPL_HDR_UPDATE_LATENCY 6
 
 `endif
