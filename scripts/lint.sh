@@ -3,13 +3,17 @@
 set -eu
 
 cd "$(dirname "$0")/.."
-mkdir -p build/lint
+lint_dir="${BUILD:-build}/lint"
+mkdir -p "$lint_dir"
 
 echo "lint: register headers in step with the software headers"
 python3 scripts/gen_regs_vh.py --check
 
+echo "lint: HDR reciprocal table in step with its generator"
+python3 scripts/gen_hdr_recip.py --check
+
 # Each block, in the simulation build and the build with memory macros that synthesis reads
-for block in dpl_top:rtl/dpl_top.f dpl_cpd_top:rtl/dpl_cpd.f; do
+for block in dpl_top:rtl/dpl_top.f dpl_cpd_top:rtl/dpl_cpd.f dpl_hdr_top:rtl/dpl_hdr.f; do
   top="${block%%:*}"
   list="${block#*:}"
   for build in behavioural macros; do
@@ -23,7 +27,7 @@ for block in dpl_top:rtl/dpl_top.f dpl_cpd_top:rtl/dpl_cpd.f; do
     echo "lint: verilator -Wall on $top, $build build"
     # shellcheck disable=SC2086
     verilator --lint-only -Wall --top-module "$top" $defines $models -f "$list" \
-      -Mdir "build/lint/verilator-$top-$build"
+      -Mdir "$lint_dir/verilator-$top-$build"
 
     # Unused signals carry a reasoned waiver in the RTL for Verilator, which
     # checks each one, but slang reads no such waiver, so its unused-signal

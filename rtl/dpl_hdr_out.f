@@ -1,0 +1,1 @@
+rtl/dpl_hdr_out.v
