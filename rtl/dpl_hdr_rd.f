@@ -1,0 +1,2 @@
+rtl/dpl_hdr_burst.v
+rtl/dpl_hdr_rd.v

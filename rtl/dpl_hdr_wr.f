@@ -1,0 +1,1 @@
+rtl/dpl_hdr_wr.v
