@@ -32,4 +32,4 @@ coverage: $(COV_DIR)/obj/Vdpl_tb
 	$(VERILATOR_COVERAGE) --annotate $(COV_DIR)/annotated --annotate-all $(COV_DIR)/merged.dat
 	python3 dv/coverage/report.py --data $(COV_DIR)/merged.dat --suite-log $(COV_DIR)/suite.log \
 	  --plan doc/test_plan.rst --exclusions dv/coverage/exclusions.txt --rtl rtl --top-list rtl/dpl_top.f \
-	  --skip-list rtl/dpl_cpd.f
+	  --skip-list rtl/dpl_cpd.f --skip-list rtl/dpl_hdr.f

@@ -14,11 +14,11 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -I. dpl_cpd_fe_geom.v dpl_cpd_fe_geom_mutant.v cpd_mutant_geom.sv --top cpd_mutant_geom
+read_slang -I. dpl_geom_check.v dpl_geom_check_mutant.v cpd_mutant_geom.sv --top cpd_mutant_geom
 prep -top cpd_mutant_geom
 
 [files]
 dpl_cpd_defs.vh
-dpl_cpd_fe_geom.v
-dpl_cpd_fe_geom_mutant.v
+dpl_geom_check.v
+dpl_geom_check_mutant.v
 cpd_mutant_geom.sv

@@ -17,20 +17,20 @@ enable: depth 4
 smtbmc yices
 
 [script]
-prove: read_slang -I. dpl_cpd_fe_geom.v dpl_cpd_fe_geom_mutant.v cpd_mutant_geom.sv --top cpd_mutant_geom -G ROW=5
+prove: read_slang -I. dpl_geom_check.v dpl_geom_check_mutant.v cpd_mutant_geom.sv --top cpd_mutant_geom -G ROW=5
 prove: prep -top cpd_mutant_geom
-cover: read_slang -I. dpl_cpd_fe_geom.v dpl_cpd_fe_geom_mutant.v cpd_mutant_geom.sv --top cpd_mutant_geom -G ROW=5
+cover: read_slang -I. dpl_geom_check.v dpl_geom_check_mutant.v cpd_mutant_geom.sv --top cpd_mutant_geom -G ROW=5
 cover: prep -top cpd_mutant_geom
-enable: read_slang -I. dpl_cpd_reg_axil.v dpl_cpd_reg_set.v dpl_cpd_reg.v cpd_mutant_5_enable.sv --top dpl_cpd_reg
+enable: read_slang -I. dpl_axil_port.v dpl_cpd_reg_set.v dpl_cpd_reg.v cpd_mutant_5_enable.sv --top dpl_cpd_reg
 enable: prep -top dpl_cpd_reg
 
 [files]
 dpl_cpd_defs.vh
 dpl_cpd_regs.vh
-dpl_cpd_fe_geom.v
-dpl_cpd_fe_geom_mutant.v
+dpl_geom_check.v
+dpl_geom_check_mutant.v
 cpd_mutant_geom.sv
-dpl_cpd_reg_axil.v
+dpl_axil_port.v
 dpl_cpd_reg_set.v
 dpl_cpd_reg.v
 cpd_mutant_5_enable.sv

@@ -26,7 +26,12 @@ module cpd_mutant_geom #(
   wire [OUT_W-1:0] gold_out;
   wire [OUT_W-1:0] mutant_out;
 
-  dpl_cpd_fe_geom u_gold (
+  dpl_geom_check #(
+      .X_W   (`DPL_CPD_X_W),
+      .Y_W   (`DPL_CPD_Y_W),
+      .ERR_W (`DPL_CPD_ERR_W),
+      .DATA_W(64)
+  ) u_gold (
       .aclk         (aclk),
       .aresetn      (aresetn),
       .s_valid      (s_valid),
@@ -40,6 +45,8 @@ module cpd_mutant_geom #(
       .space_ok     (space_ok),
       .frame_written(frame_written),
       .sof_take     (gold_out[1]),
+      .sof_tag      (),
+      .admit        (),
       .fe_err       (gold_out[7:2]),
       .fe_idle      (gold_out[8]),
       .m_valid      (gold_out[9]),
@@ -51,7 +58,12 @@ module cpd_mutant_geom #(
       .m_data       (gold_out[79:16])
   );
 
-  dpl_cpd_fe_geom_mutant u_mutant (
+  dpl_geom_check_mutant #(
+      .X_W   (`DPL_CPD_X_W),
+      .Y_W   (`DPL_CPD_Y_W),
+      .ERR_W (`DPL_CPD_ERR_W),
+      .DATA_W(64)
+  ) u_mutant (
       .aclk         (aclk),
       .aresetn      (aresetn),
       .s_valid      (s_valid),
@@ -65,6 +77,8 @@ module cpd_mutant_geom #(
       .space_ok     (space_ok),
       .frame_written(frame_written),
       .sof_take     (mutant_out[1]),
+      .sof_tag      (),
+      .admit        (),
       .fe_err       (mutant_out[7:2]),
       .fe_idle      (mutant_out[8]),
       .m_valid      (mutant_out[9]),

@@ -1,7 +1,7 @@
 # Color-polarization mutant proofs
 
 CPD_MUTANT_DIR := $(BUILD)/formal/cpd_mutants
-CPD_MUTANT_RTL := $(filter %.v,$(shell cat rtl/dpl_common.f rtl/dpl_cpd.f 2>/dev/null))
+CPD_MUTANT_RTL := $(filter %.v,$(shell cat rtl/dpl_common.f rtl/dpl_shared.f rtl/dpl_cpd.f 2>/dev/null))
 CPD_EQUIV_ROWS := 9 15 28
 CPD_MITER_ROWS := 4 5
 

@@ -1,9 +1,8 @@
 +incdir+rtl
 -f rtl/dpl_common.f
-rtl/dpl_cpd_reg_axil.v
+-f rtl/dpl_shared.f
 rtl/dpl_cpd_reg_set.v
 rtl/dpl_cpd_reg.v
-rtl/dpl_cpd_fe_geom.v
 rtl/dpl_cpd_fe_cond.v
 rtl/dpl_cpd_fe.v
 rtl/dpl_cpd_win_lbuf.v

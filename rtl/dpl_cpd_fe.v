@@ -64,7 +64,14 @@ module dpl_cpd_fe (
   wire [ 1:0] geom_row;
   wire [63:0] geom_data;
 
-  dpl_cpd_fe_geom u_geom (
+  // Sent beats are read from m_valid, so the tag and admit outputs stay open
+  /* verilator lint_off PINCONNECTEMPTY */
+  dpl_geom_check #(
+      .X_W   (`DPL_CPD_X_W),
+      .Y_W   (`DPL_CPD_Y_W),
+      .ERR_W (`DPL_CPD_ERR_W),
+      .DATA_W(64)
+  ) u_geom (
       .aclk         (aclk),
       .aresetn      (aresetn),
       .s_valid      (in_valid),
@@ -78,6 +85,8 @@ module dpl_cpd_fe (
       .space_ok     (space_ok),
       .frame_written(frame_written),
       .sof_take     (fe_sof_take),
+      .sof_tag      (),
+      .admit        (),
       .fe_err       (fe_err),
       .fe_idle      (fe_idle),
       .m_valid      (geom_valid),
@@ -88,6 +97,7 @@ module dpl_cpd_fe (
       .m_row        (geom_row),
       .m_data       (geom_data)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Pixel conditioning, one cycle after the start of frame so that the frame's
   // own active set is loaded

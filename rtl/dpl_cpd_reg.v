@@ -67,7 +67,10 @@ module dpl_cpd_reg (
   wire [AW-1:0] rd_addr;
   reg  [  31:0] rd_data;
 
-  dpl_cpd_reg_axil u_axil (
+  dpl_axil_port #(
+      .ADDR_W(AW),
+      .DATA_W(32)
+  ) u_axil (
       .aclk          (aclk),
       .aresetn       (aresetn),
       .s_axil_awvalid(s_axil_awvalid),

@@ -42,7 +42,8 @@ CPD_CONTROL_WORDS = re.compile(
     r"ctrl|aresetn|emit")
 
 # Each block's table, unit files, suite and harness, and the suite cases tried, in order, against a
-# unit's mutants. A mono suite line names its harness, and a CPD suite line holds the options alone.
+# unit's mutants. A unit's files include the shared modules that it instantiates. A mono suite
+# line names its harness, and a CPD suite line holds the options alone.
 # With a baseline, a test counts only where it passes on an unmutated copy built beside the mutants.
 BLOCKS = {
     "mono": {
@@ -73,6 +74,7 @@ BLOCKS = {
         "table": "dv/cpd/mutants/table.csv",
         "list": "rtl/dpl_cpd.f",
         "files": r"^rtl/dpl_cpd_{unit}(_\w+)?\.v$",
+        "shared": {"fe": ["rtl/dpl_geom_check.v"], "reg": ["rtl/dpl_axil_port.v"]},
         "control": CPD_CONTROL_WORDS,
         "suite": "dv/cpd/tests/suite.txt",
         "harness": "cpd-harness",
@@ -112,8 +114,10 @@ SKIP = re.compile(r"^\s*(//|input|output|module|endmodule|parameter|localparam|`
 
 
 def unit_files(unit):
+    """The unit's own files in the block's list, then the shared modules that the unit instantiates."""
     with open(os.path.join(ROOT, BLOCK["list"].format(unit=unit))) as handle:
-        return [line.strip() for line in handle if re.search(BLOCK["files"].format(unit=unit), line.strip())]
+        own = [line.strip() for line in handle if re.search(BLOCK["files"].format(unit=unit), line.strip())]
+    return own + BLOCK.get("shared", {}).get(unit, [])
 
 
 def candidate_lines(unit):

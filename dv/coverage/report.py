@@ -71,7 +71,7 @@ def read_units(top_list):
     units = {}
     folder = os.path.dirname(top_list)
     top_name = os.path.basename(top_list)[: -len(".f")]
-    # A block's own files listed in its top list take their unit from the name (dpl_cpd_fe_geom.v is fe)
+    # A block's own files listed in its top list take their unit from the name (dpl_cpd_fe_cond.v is fe)
     own_prefix = top_name + "_"
 
     built = set()
@@ -328,13 +328,22 @@ def main():
     units, built, shared = read_units(args.top_list)
     rtl_files = sorted(os.path.join(rtl_root, name) for name in os.listdir(rtl_root) if name.endswith(".v"))
     skipped = set()
-    for listing in args.skip_list:
+
+    # Skip every file of another block's list, with the lists that it includes
+    def skip(listing):
         try:
             with open(listing, encoding="utf-8") as names:
-                skipped.update(os.path.normpath(text.strip()) for text in names
-                               if text.strip().endswith(".v") and not text.strip().startswith("-"))
+                for text in names:
+                    text = text.strip()
+                    if text.startswith("-f"):
+                        skip(text.split(None, 1)[1])
+                    elif text.endswith(".v") and not text.startswith("-"):
+                        skipped.add(os.path.normpath(text))
         except OSError as error:
             checks.record(False, f"cannot read {listing} ({error})")
+
+    for listing in args.skip_list:
+        skip(listing)
     rtl_files = [file_name for file_name in rtl_files if file_name not in skipped or file_name in built]
     if args.listed_only:
         rtl_files = [file_name for file_name in rtl_files if file_name in built]

@@ -8,7 +8,7 @@ CPD_MODEL_SOURCES := $(shell grep -L 'int main' dv/cpd/model/*.cpp 2>/dev/null)
 CPD_HEADERS := $(wildcard dv/cpd/tb/*.h dv/cpd/model/*.h) dv/tb/tb_random.h sw/dpl_cpd_regs.h
 CPD_CHECKER_LIST := $(wildcard dv/cpd/checkers.f)
 CPD_INPUTS := $(CPD_TB_SOURCES) $(CPD_MODEL_SOURCES) $(CPD_HEADERS) dv/cpd/dpl_cpd_tb.sv rtl/dpl_cpd.f \
-  $(shell cat rtl/dpl_cpd.f rtl/dpl_common.f 2>/dev/null | grep -v '^[-+]') $(wildcard rtl/*.vh) \
+  $(shell cat rtl/dpl_cpd.f rtl/dpl_common.f rtl/dpl_shared.f 2>/dev/null | grep -v '^[-+]') $(wildcard rtl/*.vh) \
   $(CPD_CHECKER_LIST) $(if $(CPD_CHECKER_LIST),$(shell cat $(CPD_CHECKER_LIST)))
 CPD_VERILATE_FLAGS := --cc --exe --build -j 2 --top-module dpl_cpd_tb --assert -O2 \
   --x-initial unique --x-assign unique -Wno-fatal -Irtl \

@@ -1,37 +1,38 @@
-// Color-polarization AXI4-Lite slave port
+// AXI4-Lite slave port
 
-`include "dpl_cpd_defs.vh"
-
-module dpl_cpd_reg_axil (
+module dpl_axil_port #(
+    parameter ADDR_W = 8,
+    parameter DATA_W = 32
+) (
     input wire aclk,
     input wire aresetn,
 
     // AXI4-Lite
-    input  wire                            s_axil_awvalid,
-    output wire                            s_axil_awready,
-    input  wire [`DPL_CPD_AXIL_ADDR_W-1:0] s_axil_awaddr,
-    input  wire                            s_axil_wvalid,
-    output wire                            s_axil_wready,
-    input  wire [                    31:0] s_axil_wdata,
-    input  wire [                     3:0] s_axil_wstrb,
-    output reg                             s_axil_bvalid,
-    input  wire                            s_axil_bready,
-    output wire [                     1:0] s_axil_bresp,
-    input  wire                            s_axil_arvalid,
-    output wire                            s_axil_arready,
-    input  wire [`DPL_CPD_AXIL_ADDR_W-1:0] s_axil_araddr,
-    output wire                            s_axil_rvalid,
-    input  wire                            s_axil_rready,
-    output reg  [                    31:0] s_axil_rdata,
-    output wire [                     1:0] s_axil_rresp,
+    input  wire                s_axil_awvalid,
+    output wire                s_axil_awready,
+    input  wire [  ADDR_W-1:0] s_axil_awaddr,
+    input  wire                s_axil_wvalid,
+    output wire                s_axil_wready,
+    input  wire [  DATA_W-1:0] s_axil_wdata,
+    input  wire [DATA_W/8-1:0] s_axil_wstrb,
+    output reg                 s_axil_bvalid,
+    input  wire                s_axil_bready,
+    output wire [         1:0] s_axil_bresp,
+    input  wire                s_axil_arvalid,
+    output wire                s_axil_arready,
+    input  wire [  ADDR_W-1:0] s_axil_araddr,
+    output wire                s_axil_rvalid,
+    input  wire                s_axil_rready,
+    output reg  [  DATA_W-1:0] s_axil_rdata,
+    output wire [         1:0] s_axil_rresp,
 
     // Register access
-    output wire                            wr_en,
-    output reg  [`DPL_CPD_AXIL_ADDR_W-1:0] wr_addr,
-    output reg  [                    31:0] wr_data,
-    output reg  [                     3:0] wr_strb,
-    output reg  [`DPL_CPD_AXIL_ADDR_W-1:0] rd_addr,
-    input  wire [                    31:0] rd_data
+    output wire                wr_en,
+    output reg  [  ADDR_W-1:0] wr_addr,
+    output reg  [  DATA_W-1:0] wr_data,
+    output reg  [DATA_W/8-1:0] wr_strb,
+    output reg  [  ADDR_W-1:0] rd_addr,
+    input  wire [  DATA_W-1:0] rd_data
 );
 
   localparam [1:0] READ_IDLE = 2'd0;

@@ -1,0 +1,2 @@
+rtl/dpl_axil_port.v
+rtl/dpl_geom_check.v
