@@ -1,0 +1,2 @@
+rtl/dpl_hdr_reg_set.v
+rtl/dpl_hdr_reg.v
