@@ -386,35 +386,58 @@ has been taken. ``STATUS.FRAME`` then holds the number of frames done.
 Requests that meet
 ------------------
 
+A register write acts in the cycle after the later of its address and
+data transfers, and a read samples its register in the cycle after its
+address transfer. The event that sets ``FRAME_DONE`` is the cycle in which
+the frame's last output beat is taken, the event of ``COMMIT_TAKEN`` is the
+cycle in which the front end handles the start of frame, and the event of
+a geometry code is the cycle in which the front end handles the beat that
+records it (for an early start of frame, the cycle in which it first sees
+that beat). The last column names the case of ``dv/cpd/tests/suite.txt``
+that runs the row.
+
 .. list-table::
    :header-rows: 1
+   :widths: 30 45 25
 
    * - Requests in one cycle
      - Outcome
+     - Case
    * - ``COMMIT`` write and the start-of-frame beat handled
      - the frame keeps the set it would have had without the write;
        the commit stays pending for the next frame
+     - ``meet_commit_at_sof``
    * - shadow register write and the start-of-frame beat handled
      - the frame does not see the write
+     - ``meet_shadow_write_at_sof``
    * - ``COMMIT`` pending and an early start of frame
      - the cut-short frame is padded with its own set, then the start of frame is handled and
        the new frame takes the committed set
+     - ``early_commit``, ``early_commit_super``
    * - ``CTRL.ENABLE`` cleared in the middle of a frame
      - the frame is completed at once with pad pixels and goes to the output
+     - ``disable_mid*``, ``meet_enable_slice_full``
    * - ``CTRL.ENABLE`` cleared and the start-of-frame beat handled
      - the frame is opened with that beat's pixels and at once completed with pad pixels
+     - ``meet_enable_at_sof``
    * - ``CTRL.ENABLE`` set and a start-of-frame beat handled
      - the write acts from the next cycle, so the beat is dropped and the block waits for the
        next start of frame
+     - ``meet_enable_at_sof``
    * - W1C write to ``IRQ_STATUS`` or ``ERR`` and the event that sets the bit
      - the bit stays set
+     - ``meet_irq_clear_at_event``, ``meet_err_clear_at_event``
    * - W1C write that clears the last ``ERR`` bit and a new error
      - ``ERR_FIRST`` records the new error
+     - ``meet_err_clear_at_event``
    * - read and write of one register
      - the read returns the value before the write
+     - ``meet_read_write_one_register``
    * - AXI4-Lite read and write
      - independent; the block takes one read and one write at a time, and
        ``aw`` and ``w`` can come in either order
+     - every case (a read and a write in the first cycle after reset),
+       ``meet_read_write_one_register``
 
 Registers
 ---------

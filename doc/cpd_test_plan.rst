@@ -43,22 +43,57 @@ Cases
      - ``early_commit``, ``early_commit_super``
    * - COMMIT during the last line changing gain, map and mode under slow output
      - ``commit_last_line*``
-   * - disable and enable in mid-frame
+   * - disable and enable in mid-frame, with the input register slice empty
      - ``disable_mid*``, ``enable_mid``
+   * - disable in mid-frame with the input register slice full and the output
+       stalled, then enable two lines later while the slice passes beats
+     - ``meet_enable_slice_full``
+   * - ``COMMIT``, a ``FORMAT`` write with a commit pending, and a disable or
+       an enable, each acting from three cycles before to three after the
+       cycle in which the front end handles a start of frame
+     - ``meet_commit_at_sof``, ``meet_shadow_write_at_sof``,
+       ``meet_enable_at_sof``
+   * - W1C of ``FRAME_DONE`` around the frame's last output beat, of
+       ``COMMIT_TAKEN`` around the start of frame that takes the commit, and
+       of ``ERR.EXTRA_LINES`` and ``GEOM_ERR`` around the dropped beat that
+       records the code again, with ``ERR_FIRST``
+     - ``meet_irq_clear_at_event``, ``meet_err_clear_at_event``
+   * - a read and a write of one register, the write acting from two cycles
+       before to two after the read's sampling cycle
+     - ``meet_read_write_one_register``
    * - reset in mid-traffic and in the flush, each followed by a register
        access and a stream beat in the first cycle after reset
      - ``reset_mid*``, ``reset_flush*``
    * - throughput and latency targets of the specification
      - ``perf_*``, ``latency_*``, ``req_malus_5328``
 
-The testbench cannot time two requests into one cycle from the ports, so
-the rows of "Requests that meet" that need a COMMIT, a shadow write or a
-disable in the cycle in which the front end handles a start of frame, a W1C
-write in the cycle of the event that sets the bit, and a read and a write of
-one register in one cycle are not run. For a disable or enable in mid-frame
-the testbench holds the input and keeps the output ready until the front
-end's timing is fixed, so those cases run with the input register slice
-empty. ``FRAME_COUNT`` does not wrap in any case.
+Requests in one cycle
+~~~~~~~~~~~~~~~~~~~~~
+
+The ``meet_*`` cases (harness option ``--meet``) place one request in a
+chosen cycle against a frame event. Before each experiment the harness
+holds the source at the event, lets the pipeline drain, then releases the
+source and offers the write so that it acts at an offset from three cycles
+before to three after the event, one offset a frame. The events are the
+cycle in which the front end handles a start of frame or a dropped beat,
+and the cycle in which the frame's last output beat is taken. A probe bound
+into ``dpl_cpd_tb`` beside the cover module reports the cycles in which the
+front end handles each beat, in which a register write acts and in which
+the interrupt and error events reach the register unit. In these cases the
+harness passes every beat to the model in the cycle in which the front end
+handles it, and each placed write in its own cycle, so the model gives the
+outcome of every offset. The harness also checks the rule of each row
+directly (``STATUS.PENDING``, ``IRQ_STATUS``, ``ERR``, ``ERR_FIRST``,
+``FRAME_COUNT`` and the read data), and a case fails unless the offsets −1,
+0 and +1 each occur. ``meet_enable_slice_full`` places no offsets, and it
+fails unless an enable acts while the front end drops a beat from the
+slice. The probe outputs stay undriven in a netlist build, which runs no
+such case.
+
+``FRAME_COUNT`` does not wrap in any case. The smallest frame (64×8) takes
+about 143 cycles, so 65,536 frames take about 9.4 million cycles, and the
+simulator runs the block at about 12,000 cycles a second. One such case
+would take about 13 minutes, beyond the suite's 300 s a case.
 
 Scenes and independent checks
 -----------------------------
@@ -193,8 +228,10 @@ catches them.
 The cover points are ``cover property`` statements in
 ``dv/cpd/checkers/dpl_cpd_cover.sv``, bound to ``dpl_cpd_top``. They see its
 ports and the wires between its units, and a few signals inside the
-register unit and the geometry checker (the commit decode, the pending
-flag, the input register slice and the checker's state, row and barrier).
+register unit and the geometry checker (the commit decode, the write's
+address, strobe and low data byte, the pending flag, the input register
+slice, and the checker's state, row, barrier and the codes it records in
+the cycle).
 Settings are sampled on the front end's first beat of a frame, once the
 frame has loaded its set. The output side takes each frame's mode and
 height from a queue filled at the start of frame, because a small
@@ -300,6 +337,55 @@ suite case named is one that reaches it.
      - a start-of-frame beat held in the input register slice by the frame
        barrier
      - ``odd_beats_bilinear``
+   * - ``c_commit_at_sof``
+     - 1
+     - ``COMMIT`` acts in the cycle in which the front end handles a start of
+       frame
+     - ``meet_commit_at_sof``
+   * - ``c_shadow_write_at_sof``
+     - 1
+     - a shadow register write acts, with a commit pending, in the cycle in
+       which the front end handles a start of frame
+     - ``meet_shadow_write_at_sof``
+   * - ``c_disable_at_sof``
+     - 1
+     - ``CTRL.ENABLE`` cleared in the cycle in which the front end handles a
+       start of frame
+     - ``meet_enable_at_sof``
+   * - ``c_enable_at_sof``
+     - 1
+     - ``CTRL.ENABLE`` set in the cycle in which the front end handles a
+       start of frame
+     - ``meet_enable_at_sof``
+   * - ``c_irq_clear_at_event``
+     - 1
+     - a W1C write to ``IRQ_STATUS`` acts in the cycle of an event that sets
+       one of the bits it clears
+     - ``meet_irq_clear_at_event``
+   * - ``c_err_clear_at_event``
+     - 1
+     - a W1C write to ``ERR`` acts in the cycle in which the front end
+       handles a beat that records a code whose bit it clears
+     - ``meet_err_clear_at_event``
+   * - ``c_err_first_after_clear``
+     - 1
+     - a W1C write clears the last ``ERR`` bits in the cycle in which the
+       front end handles a beat that records a new code
+     - ``meet_err_clear_at_event``
+   * - ``c_read_write_one_register``
+     - 1
+     - a write acts on the register that a read samples in the same cycle
+     - ``meet_read_write_one_register``
+   * - ``c_disable_slice_full``
+     - 1
+     - ``CTRL.ENABLE`` cleared with a frame open and the input register slice
+       full
+     - ``meet_enable_slice_full``
+   * - ``c_enable_slice_busy``
+     - 1
+     - ``CTRL.ENABLE`` set while the front end drops a beat from the input
+       register slice
+     - ``meet_enable_slice_full``
    * - ``c_odd_lines_back_to_back``
      - 1
      - a line of an odd number of beats followed in the next cycle by an input

@@ -1137,56 +1137,85 @@ them. ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero.
 Requests that meet
 ------------------
 
+A register write other than a table write acts in the cycle after the later
+of its address and data transfers, or after the transfer of the previous
+write's response if that comes later. A table write is decided, and a
+read samples its register, in the cycles that "Tables" states. The event
+that sets ``COMMIT_TAKEN`` is the cycle in which the front end accepts the
+start of frame. The last column
+names the case of ``dv/tests/suite.txt`` that runs the row. Where it says
+the cycle is not placed, the case runs both requests close together but no
+case puts them into one cycle on purpose.
+
 .. list-table::
    :header-rows: 1
+   :widths: 30 42 28
 
    * - Requests in one cycle
      - Outcome
+     - Case
    * - ``COMMIT`` write and the start-of-frame beat accepted
      - the frame keeps the set it would have had without the write;
        the commit stays pending for the next frame, and the writable banks
        are those that the shadow set does not select from the next cycle
+     - ``meet_commit_at_sof``, ``meet_commit_at_sof_roi``
    * - shadow register write and the start-of-frame beat accepted
      - the frame does not see the write; a bank field written while a
        commit is pending does not move the writable bank, because the frame
        takes the commit
+     - ``meet_bank_write_pending``
    * - bank field write (``CAL.BANK``, ``DPC.BANK``, ``MAP.TONE_BANK``) and
        a pending commit
      - the next frame takes the new value, and the writable bank follows it
        from the next cycle
+     - ``meet_bank_write_pending``
    * - bank field write and no pending commit
      - the writable bank stays until you write ``COMMIT``
-   * - table write and the start-of-frame beat accepted in its decision cycle
+     - ``shadow_without_commit``
+   * - table write and the start-of-frame beat accepted in its decision
+       cycle
      - the write is decided in the next cycle, after the frame; the frame
        moves neither the writable bank nor its busy bit, so the outcome is
        the one without the frame
+     - ``meet_table_write_at_sof``
    * - table write and a busy bank (``STATUS`` busy bit 1) in its decision
        cycle
      - the write is dropped with ``SLVERR`` and ``ERR.TABLE_BUSY`` is set
+     - ``reload_busy_write_*``
    * - table write and the last frame that uses its bank leaving in its
        decision cycle
      - the write sees the bank busy and is dropped with ``SLVERR``
+     - none
    * - table write and a ``COMMIT`` or bank field write
      - the writes are applied one at a time in the order of their
        transfers, so the table write is decided after the writes before it
        and before those after it
+     - ``load_pending_*``, ``reload_after_commit_*`` (one write at a time)
    * - ``STATUS`` read and the start-of-frame beat accepted in its sampling
        cycle
      - the read returns the value before the frame; its busy bits and
        writable banks are the same after the frame
+     - ``meet_status_read_at_sof``
    * - ``STATUS`` read and a frame leaving in its sampling cycle
      - the read shows the busy bit of that frame's bank still set
+     - ``reload_after_commit_*`` (the cycle is not placed)
    * - W1C write to ``IRQ_STATUS``, ``ERR`` or ``STATUS.STS_OVERRUN`` and the event that sets the bit
      - the bit stays set
+     - ``meet_irq_clear_at_sof`` (``COMMIT_TAKEN`` only)
    * - W1C write that clears the last ``ERR`` bit and a new error
      - ``ERR_FIRST`` records the new error
+     - none
    * - read and write of one register
      - the read returns the value before the write
+     - ``meet_read_write_one_register``
    * - AXI4-Lite read and write
      - independent; the block takes one read and one write at a time, and
        ``aw`` and ``w`` can come in either order
+     - every case (a read and a write in the first cycle after reset),
+       ``reload_busy_write_*``, ``meet_read_write_one_register``
    * - ``CTRL.ENABLE`` cleared and the start-of-frame beat accepted
      - the frame is opened with that beat's pixels and at once completed with pad pixels
+     - ``meet_disable_at_sof``
 
 Performance
 -----------

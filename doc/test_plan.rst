@@ -83,6 +83,28 @@ stands for every case that starts with it.
      - ``load_pending_cal``, ``load_pending_tone``, ``load_pending_defect``,
        ``shadow_without_commit``
      - 
+   * - ``COMMIT`` placed in each cycle from three before to three after the
+       acceptance of a start of frame, with ``STATUS.PENDING`` and the grid
+       bank's busy bit read after it
+     - ``meet_commit_at_sof*``
+     - 
+   * - A bank field written while a commit is pending, away from a start of
+       frame and in each cycle from three before to three after it, with the
+       tone bank that the frame takes checked in its RGB plane
+     - ``meet_bank_write_pending``
+     - 
+   * - ``CTRL.ENABLE`` cleared, ``COMMIT_TAKEN`` cleared and ``STATUS``
+       sampled, each from three cycles before to three after the acceptance
+       of a start of frame, and a read and a write of one register with the
+       write from two cycles before to two after the read's sampling cycle
+     - ``meet_disable_at_sof``, ``meet_irq_clear_at_sof``,
+       ``meet_status_read_at_sof``, ``meet_read_write_one_register``
+     - 
+   * - A tone table write decided from three cycles before to three after the
+       acceptance of a start of frame that takes a commit, answered within
+       four cycles and read by the next frame
+     - ``meet_table_write_at_sof``
+     - 
    * - Tile statistics and bank release
      - ``stats_*``
      - ``dpl_sts_tb.cpp``
@@ -92,6 +114,24 @@ stands for every case that starts with it.
    * - RAM wrappers
      - 
      - ``dpl_sram_tb.sv``
+
+Requests in one cycle
+---------------------
+
+The ``meet_*`` cases (harness option ``--meet``) place a register access
+in a chosen cycle around the acceptance of a start of frame. Before each
+frame the harness holds the source and waits until the block is idle. It
+then lets the start-of-frame beat in and offers the access so that the
+write acts, or the read samples, in a cycle from three before to three
+after the acceptance, one offset a frame. The rest of the frame waits
+until both cycles have passed. A probe bound into ``dpl_tb`` beside the
+cover module reports the cycle in which the front end takes the
+start-of-frame beat and the cycle in which a write acts, and the harness
+passes the write and the start of frame to the model in that order. It
+also checks each row's rule directly (``STATUS``, ``IRQ_STATUS``,
+``FRAME_COUNT``, the write response and the read data). A case fails unless the offsets −1, 0
+and +1 each occur. The last frame of a case runs with nothing placed. The
+probe outputs stay undriven in a netlist build, which runs no such case.
 
 Random configurations
 ---------------------
@@ -135,8 +175,10 @@ Cover points
 ------------
 
 The cover points are ``cover property`` statements in
-``dv/checkers/dpl_cover.sv``, which is bound to ``dpl_top`` and sees only
-its ports and the wires between its units. The count is the number of
+``dv/checkers/dpl_cover.sv``, which is bound to ``dpl_top`` and sees its
+ports, the wires between its units and, in the register unit, the write
+that acts in each cycle, the pending flag, the interrupt events and the
+table write that waits for its decision or is dropped. The count is the number of
 ``cover property`` statements of that name (numbered from ``_00`` where
 there are several), and each must be hit.
 
@@ -298,6 +340,45 @@ there are several), and each must be hit.
      - 1
      - ``CTRL.ENABLE`` cleared while a frame is in the pipeline
      - ``cfg_enable``
+   * - ``c_table_write_dropped``
+     - 1
+     - a table write to a busy bank dropped with ``SLVERR``
+     - ``u_reg.wr_reject``
+   * - ``c_commit_at_sof``
+     - 1
+     - ``COMMIT`` acts in the cycle in which a start of frame is accepted
+     - ``u_reg.wr_*``, ``fe_sof_accept``
+   * - ``c_bank_write_pending``
+     - 1
+     - a write to ``CAL``, ``DPC`` or ``MAP`` acts while a commit is pending
+     - ``u_reg.wr_*``, ``u_reg.pending``
+   * - ``c_bank_write_pending_at_sof``
+     - 1
+     - the same in the cycle in which a start of frame is accepted
+     - ``u_reg.wr_*``, ``u_reg.pending``, ``fe_sof_accept``
+   * - ``c_disable_at_sof``
+     - 1
+     - ``CTRL.ENABLE`` cleared in the cycle in which a start of frame is
+       accepted
+     - ``u_reg.wr_*``, ``fe_sof_accept``
+   * - ``c_table_write_at_sof``
+     - 1
+     - a table write waits for its decision in the cycle in which a start of
+       frame is accepted, so it is decided in the next cycle
+     - ``u_reg.u_table.requested``, ``fe_sof_accept``
+   * - ``c_irq_clear_at_event``
+     - 1
+     - a W1C write to ``IRQ_STATUS`` acts in the cycle of an event that sets
+       one of the bits it clears
+     - ``u_reg.wr_*``, ``u_reg.irq_set``
+   * - ``c_status_read_at_sof``
+     - 1
+     - ``STATUS`` sampled in the cycle in which a start of frame is accepted
+     - ``s_axil_ar*``, ``fe_sof_accept``
+   * - ``c_read_write_one_register``
+     - 1
+     - a write acts on the register that a read samples in the same cycle
+     - ``s_axil_ar*``, ``u_reg.wr_*``
    * - ``c_reset_in_flight``
      - 1
      - ``aresetn`` low with bursts outstanding

@@ -49,7 +49,12 @@ module dpl_tb (
     output wire [31:0]                   s_axil_rdata,
     output wire [1:0]                    s_axil_rresp,
 
-    output wire                          irq
+    output wire                          irq,
+
+    // Driven by the cover module's probe, and left undriven in a netlist build without checkers
+    output wire                          probe_sof_accept,
+    output wire                          probe_sof_handled,
+    output wire                          probe_reg_write
 );
 
   dpl_top u_dut (

@@ -29,6 +29,9 @@ module dpl_cover (
     input wire [               31:0]         s_axil_wdata,
     input wire                               s_axil_bvalid,
     input wire                               s_axil_bready,
+    input wire                               s_axil_arvalid,
+    input wire                               s_axil_arready,
+    input wire [`DPL_AXIL_ADDR_W-1:0]        s_axil_araddr,
     input wire                               irq,
     input wire                               cfg_enable,
     input wire [        `DPL_X_W-1:0]        act_width,
@@ -61,7 +64,15 @@ module dpl_cover (
     input wire [      `DPL_LANES-1:0]        pol_sat,
     input wire [      `DPL_LANES-1:0]        pol_pad,
     input wire [      `DPL_LANES-1:0]        pol_clamp,
-    input wire [      `DPL_LANES-1:0]        pol_floor
+    input wire [      `DPL_LANES-1:0]        pol_floor,
+    input wire                               fe_sof_accept,
+    input wire                               reg_wr_en,
+    input wire [               31:0]         reg_wr_offset,
+    input wire [               31:0]         reg_wr_data,
+    input wire                               reg_wr_reject,
+    input wire                               reg_pending,
+    input wire [                3:0]         reg_irq_set,
+    input wire                               reg_table_waiting
 );
 
   localparam LANES = `DPL_LANES;
@@ -152,6 +163,22 @@ module dpl_cover (
     end
   end
 
+  // Register writes in their own cycle, against a start of frame
+  wire commit_acts = reg_wr_en && reg_wr_offset == `DPL_REG_COMMIT && reg_wr_data[`DPL_REG_COMMIT_GO_BIT];
+  wire bank_write = reg_wr_en && (reg_wr_offset == `DPL_REG_CAL || reg_wr_offset == `DPL_REG_DPC
+                                  || reg_wr_offset == `DPL_REG_MAP);
+  wire disable_write = reg_wr_en && reg_wr_offset == `DPL_REG_CTRL && !reg_wr_data[`DPL_REG_CTRL_ENABLE_BIT];
+  wire [3:0] irq_clear = (reg_wr_en && reg_wr_offset == `DPL_REG_IRQ_STATUS) ? reg_wr_data[3:0] : 4'b0000;
+
+  // A read samples its register in the cycle after its address transfer
+  logic read_sample;
+  logic [`DPL_AXIL_ADDR_W-1:0] read_address;
+  always_ff @(posedge aclk) begin
+    if (!aresetn) read_sample <= 1'b0;
+    else read_sample <= s_axil_arvalid && s_axil_arready;
+    if (s_axil_arvalid && s_axil_arready) read_address <= s_axil_araddr;
+  end
+
   // Sample the active set at the demosaic's first beat, after the frame has loaded it
   wire frame_out = dms_valid && dms_sof;
 
@@ -231,6 +258,16 @@ module dpl_cover (
   c_tone_write_in_frame : cover property (tone_wr_en && frames_open != 0);
   c_defect_write_in_frame : cover property (dpc_wr_en && frames_open != 0);
   c_disable_in_frame : cover property ($fell(cfg_enable) && frames_open != 0);
+  c_table_write_dropped : cover property (reg_wr_reject);
+  c_commit_at_sof : cover property (commit_acts && fe_sof_accept);
+  c_bank_write_pending : cover property (bank_write && reg_pending);
+  c_bank_write_pending_at_sof : cover property (bank_write && reg_pending && fe_sof_accept);
+  c_disable_at_sof : cover property (disable_write && cfg_enable && fe_sof_accept);
+  c_table_write_at_sof : cover property (reg_table_waiting && fe_sof_accept);
+  c_irq_clear_at_event : cover property (|(irq_clear & reg_irq_set));
+  c_status_read_at_sof : cover property (read_sample && read_address == `DPL_REG_STATUS && fe_sof_accept);
+  c_read_write_one_register : cover property (read_sample && reg_wr_en
+                                              && 32'(read_address) == reg_wr_offset);
   c_reset_in_flight : cover property (@(posedge aclk) disable iff (1'b0) !aresetn && outstanding != 0);
   c_irq : cover property ($rose(irq));
   c_input_stall : cover property (s_axis_video_tvalid && !s_axis_video_tready);
@@ -242,4 +279,38 @@ module dpl_cover (
 
 endmodule
 
-bind dpl_top dpl_cover u_cover (.*);
+bind dpl_top dpl_cover u_cover (
+    .*,
+    .reg_wr_en        (u_reg.wr_en),
+    .reg_wr_offset    (u_reg.wr_offset),
+    .reg_wr_data      (u_reg.wr_data),
+    .reg_wr_reject    (u_reg.wr_reject),
+    .reg_pending      (u_reg.pending),
+    .reg_irq_set      (u_reg.irq_set),
+    .reg_table_waiting(u_reg.u_table.requested)
+);
+
+// Hand the start of frame and the register write cycle to the testbench top
+module dpl_probe (
+    input  wire sof_accept,
+    input  wire sof_handled,
+    input  wire reg_write,
+    output wire probe_sof_accept,
+    output wire probe_sof_handled,
+    output wire probe_reg_write
+);
+
+  assign probe_sof_accept  = sof_accept;
+  assign probe_sof_handled = sof_handled;
+  assign probe_reg_write   = reg_write;
+
+endmodule
+
+bind dpl_tb dpl_probe u_probe (
+    .sof_accept       (u_dut.fe_sof_accept),
+    .sof_handled      (u_dut.u_fe.in_valid && u_dut.u_fe.in_ready && u_dut.u_fe.in_user),
+    .reg_write        (u_dut.u_reg.wr_en),
+    .probe_sof_accept (probe_sof_accept),
+    .probe_sof_handled(probe_sof_handled),
+    .probe_reg_write  (probe_reg_write)
+);

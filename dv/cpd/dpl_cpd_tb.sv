@@ -39,7 +39,14 @@ module dpl_cpd_tb (
     output wire [31:0]                      s_axil_rdata,
     output wire [1:0]                       s_axil_rresp,
 
-    output wire                             irq
+    output wire                             irq,
+
+    // Driven by the cover module's probe, and left undriven in a netlist build without checkers
+    output wire                             probe_beat_handled,
+    output wire                             probe_sof_handled,
+    output wire                             probe_reg_write,
+    output wire [2:0]                       probe_irq_event,
+    output wire [`DPL_CPD_ERR_W-1:0]        probe_geom_err
 );
 
   dpl_cpd_top u_dut (

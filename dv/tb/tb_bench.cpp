@@ -190,6 +190,9 @@ void Bench::tick() {
   fire_.rresp = top.s_axil_rresp;
   fire_.video_ready = top.s_axis_video_tready;
   fire_.irq = top.irq;
+  probe_sof_ = top.probe_sof_accept;
+  probe_sof_handled_ = top.probe_sof_handled;
+  probe_write_ = top.probe_reg_write;
 
   if (!reset_n_) {
     if (reset_cycles_++ > 0 && (top.s_axis_video_tready || top.s_axil_awready || top.s_axil_wready || top.s_axil_arready ||
@@ -225,6 +228,9 @@ void Bench::tick() {
   context_->timeInc(1);
   ++cycle_;
 
+  // Follow the placed accesses and the start of frame by their own cycles
+  if (reset_n_) meet_follow(cycle_ - 1);
+
   if (video_fire) {
     last_progress_ = cycle_;
     on_video_beat(beat);
@@ -245,7 +251,8 @@ void Bench::on_video_beat(const VideoBeat& beat) {
   for (int lane = 0; lane < 4; ++lane) in.pix[lane] = static_cast<uint16_t>(beat.data >> (16 * lane));
   in.sof = beat.sof;
   in.eol = beat.eol;
-  model_.push_beat(in);
+  if (meet_buffering_) meet_beats_.push_back(in);
+  else model_.push_beat(in);
 
   if (!enabled_) return;
   if (beat.eol && beat.line + 1 == options_.height) frame_end_cycle_ = cycle_ - 1;
@@ -1635,12 +1642,14 @@ int Bench::run() {
   try {
     reset_block(16);
     program();
+    if (options_.meet == "access") meet_access();
     commit();
     if (options_.err_resp) {
       error_frame_ = options_.err_frame;
       memory_.arm_error(static_cast<int>((options_.err_frame - 1) % 3), options_.err_burst);
     }
     set_enable(true);
+    if (!options_.meet.empty() && options_.meet != "access") video_.stop_before(1);
 
     std::set<uint32_t> committed;
     bool disabled = false;
@@ -1711,6 +1720,17 @@ int Bench::run() {
         video_.set_hold(held);
         note("shadow registers written in frame 0 without a commit");
       }
+      if (!options_.meet.empty() && options_.meet != "access" && video_.stopped() && meet_next_ < options_.frames) {
+        if (meet_next_ + 1 < options_.frames) {
+          meet_frame(meet_next_++);
+        } else {
+          // Send the last frame with nothing placed, so the end checks see a whole frame
+          wait_idle("before the last frame");
+          if (!enabled_) set_enable(true);
+          video_.stop_before(UINT32_MAX);
+          ++meet_next_;
+        }
+      }
       if (!options_.reload_table.empty() && reload_stage_ == 0 && busy && frame == 0 && line + 1 == options_.height)
         reload_before_commit();
       if (reload_stage_ == 3 && video_.stopped()) load_before_take();
@@ -1734,6 +1754,7 @@ int Bench::run() {
     if (options_.write_no_commit && !shadow_written) fail("the shadow registers were never written without a commit");
     if (options_.commit_last_line && committed.empty()) fail("no commit was written during a last line");
     if (!options_.reload_table.empty() && reload_stage_ != 2) fail("the third table was never written");
+    if (!options_.meet.empty()) meet_report();
   } catch (const BenchAbort& abort) {
     abort_reason = abort.reason;
     ++failures_;
@@ -1791,4 +1812,316 @@ int Bench::run() {
               static_cast<unsigned long long>(cycle_));
   std::printf("dpl_tb: %s (%llu errors)\n", failures_ ? "FAIL" : "PASS", static_cast<unsigned long long>(failures_));
   return failures_ ? 1 : 0;
+}
+
+// Requests that meet a start of frame
+
+void Bench::meet_follow(uint64_t now) {
+  // A start of frame counts from the cycle the front end takes it, which is its acceptance while enabled
+  if (!options_.meet.empty() && probe_sof_ && !probe_sof_handled_)
+    fail("the front end accepted a start of frame in a cycle in which it took no start-of-frame beat");
+  if (probe_sof_handled_) sof_accept_cycle_ = now;
+  if (placed_.active) {
+    if (placed_.acts == now && !probe_write_)
+      fail("the write to 0x%05x did not act in the cycle after its transfers", placed_.address);
+    placed_.address_taken = placed_.address_taken || fire_.aw;
+    placed_.data_taken = placed_.data_taken || fire_.w;
+    if (placed_.acts == ~0ull && placed_.address_taken && placed_.data_taken) {
+      placed_.taken = now;
+      placed_.acts = now + 1;
+    }
+    if (fire_.b) {
+      placed_.answered = true;
+      placed_.answer_cycle = now;
+      placed_.response = fire_.bresp;
+    }
+  }
+  if (placed_read_.active) {
+    if (fire_.ar) placed_read_.acts = now + 1;
+    placed_read_.address_taken = placed_read_.address_taken || fire_.ar;
+    if (fire_.r) {
+      placed_read_.answered = true;
+      placed_read_.response = fire_.rresp;
+      placed_read_.read_data = fire_.rdata;
+    }
+  }
+}
+
+void Bench::meet_drive() {
+  // Offer each placed access from its cycle on
+  if (placed_.active) {
+    const bool offered = cycle_ >= placed_.offer;
+    control_.awaddr = placed_.address;
+    control_.wdata = placed_.data;
+    control_.wstrb = 0xF;
+    control_.awvalid = offered && !placed_.address_taken;
+    control_.wvalid = offered && !placed_.data_taken;
+    control_.bready = placed_.address_taken && placed_.data_taken && !placed_.answered;
+  }
+  if (placed_read_.active) {
+    control_.araddr = placed_read_.address;
+    control_.arvalid = cycle_ >= placed_read_.offer && !placed_read_.address_taken;
+    control_.rready = placed_read_.address_taken && !placed_read_.answered;
+  }
+}
+
+int64_t Bench::meet_at_start(bool is_read, uint32_t address, uint32_t data, const std::function<void()>& act,
+                             int64_t decision) {
+  // Let the held frame in and place the access at an offset from the cycle its start of frame is accepted
+  const int offset = -3 + static_cast<int>(meet_index_++ % 7);
+  const uint64_t release = cycle_ + 4;
+  const uint32_t frame = meet_next_ - 1;
+  PlacedAccess& access = is_read ? placed_read_ : placed_;
+  access = PlacedAccess();
+  access.active = true;
+  access.is_read = is_read;
+  access.address = address;
+  access.data = data;
+  access.offer = static_cast<uint64_t>(static_cast<int64_t>(release) + meet_delay_ + offset - 1 - decision);
+
+  // Only the start-of-frame beat goes in until both cycles are known, so the model can take the two in order
+  meet_buffering_ = true;
+  meet_beats_.clear();
+  const uint64_t start = cycle_;
+  bool held = false;
+  for (;;) {
+    if (cycle_ == release) video_.stop_before(frame + 1);
+    if (!held && video_.presenting() && video_.beat().sof) {
+      video_.set_hold(true);
+      held = true;
+    }
+    meet_drive();
+    tick();
+    if (access.answered && sof_accept_cycle_ > release && cycle_ > std::max(sof_accept_cycle_, access.acts) + 2) break;
+    if (cycle_ - start > kControlTimeout) throw BenchAbort{"an access placed beside a start of frame did not complete"};
+  }
+  control_ = ControlPins();
+  access.active = false;
+  meet_buffering_ = false;
+  if (access.response != kRespOkay)
+    fail("access to 0x%05x beside a start of frame answered with %u", address, access.response);
+
+  // Give the model the write and the start of frame in the order of their cycles
+  const int64_t met = static_cast<int64_t>(access.acts) + decision - static_cast<int64_t>(sof_accept_cycle_);
+  if (met < 0) act();
+  for (const DplInBeat& beat : meet_beats_) model_.push_beat(beat);
+  meet_beats_.clear();
+  if (met >= 0) act();
+  video_.set_hold(false);
+  meet_delay_ = static_cast<int64_t>(sof_accept_cycle_ - release);
+  ++meet_offsets_[met];
+  note("%s 0x%08x of 0x%05x %s in cycle %llu, the start of frame %u is accepted in cycle %llu (offset %lld)",
+       is_read ? "read" : "write", is_read ? access.read_data : data, address, is_read ? "samples" : "acts",
+       static_cast<unsigned long long>(access.acts), frame, static_cast<unsigned long long>(sof_accept_cycle_),
+       static_cast<long long>(met));
+  return met;
+}
+
+void Bench::meet_frame(uint32_t frame) {
+  // Start each experiment with the pipeline empty
+  wait_idle("before an access placed beside a start of frame");
+  if (top_->irq) handle_irq();
+  if (options_.meet == "commit") {
+    if (model_.pending()) {
+      note("frame %u takes the commit left pending", frame);
+      video_.stop_before(frame + 1);
+      return;
+    }
+
+    // Stage new plane formats and the other grid bank, then place the COMMIT
+    static const uint32_t kNext[] = {0, DPL_FMT_S1, DPL_FMT_S2, DPL_FMT_DOLP16, DPL_FMT_AOLP16,
+                                     DPL_FMT_DOLP8, DPL_FMT_AOLP8, DPL_FMT_S0, 0};
+    for (uint32_t p = 0; p < DPL_PLANES; ++p) {
+      uint32_t format = regs_.get(DPL_PLANE_FMT(p)) & DPL_PLANE_FMT_MASK;
+      if (format != 0 && format < 8) write_register(DPL_PLANE_FMT(p), kNext[format]);
+    }
+    write_register(DPL_CAL, regs_.get(DPL_CAL) ^ DPL_CAL_BANK);
+    const int64_t offset = meet_at_start(false, DPL_COMMIT, DPL_COMMIT_GO, [this]() {
+      model_.set_next_regs(regs_);
+      ++commits_;
+    });
+
+    // A commit in or after the cycle of the start of frame waits for the next frame, and its writable grid
+    // bank is then the one that this frame uses
+    const bool stays = offset >= 0;
+    const uint32_t status = read(DPL_STATUS);
+    if (static_cast<bool>(status & DPL_STATUS_PENDING) != stays)
+      fail("COMMIT acting at offset %lld from the start of frame leaves STATUS 0x%08x; PENDING should be %d",
+           static_cast<long long>(offset), status, stays);
+    if (static_cast<bool>(status & DPL_STATUS_CAL_BUSY) != stays)
+      fail("COMMIT acting at offset %lld from the start of frame leaves STATUS 0x%08x; CAL_BUSY should be %d",
+           static_cast<long long>(offset), status, stays);
+    return;
+  }
+
+  if (options_.meet == "bank") {
+    // Load both tone banks once, so that either selection gives a defined frame
+    if (frame == 1) {
+      load_tone_values(tone_values(1), 256);
+      note("tone table loaded into bank %u", (regs_.get(DPL_MAP) & DPL_MAP_TONE_BANK) ? 1u : 0u);
+    }
+
+    // Commit, move the tone bank while the commit is pending, and see the writable bank follow
+    write(DPL_COMMIT, DPL_COMMIT_GO);
+    model_.set_next_regs(regs_);
+    ++commits_;
+    write_register(DPL_MAP, regs_.get(DPL_MAP) ^ DPL_MAP_TONE_BANK);
+    model_.set_next_regs(regs_);
+    uint32_t status = read(DPL_STATUS);
+    if (!(status & DPL_STATUS_PENDING)) fail("STATUS 0x%08x not pending after COMMIT", status);
+
+    // Move it back in a cycle around the start of frame
+    const uint32_t map = regs_.get(DPL_MAP) ^ DPL_MAP_TONE_BANK;
+    const int64_t offset = meet_at_start(false, DPL_MAP, map, [this, map]() {
+      regs_.set(DPL_MAP, map);
+      if (model_.pending()) model_.set_next_regs(regs_);
+    });
+    status = read(DPL_STATUS);
+    if (status & DPL_STATUS_PENDING)
+      fail("STATUS 0x%08x still pending after a bank field write at offset %lld", status,
+           static_cast<long long>(offset));
+    note("frame %u takes tone bank %u", frame,
+         ((offset < 0 ? map : map ^ DPL_MAP_TONE_BANK) & DPL_MAP_TONE_BANK) ? 1u : 0u);
+    return;
+  }
+
+  if (options_.meet == "enable") {
+    // Clear CTRL.ENABLE around the start of frame; a frame opened by that beat is padded at once
+    if (!enabled_) set_enable(true);
+    const uint32_t opened = model_.frames_opened();
+    const int64_t offset = meet_at_start(false, DPL_CTRL, 0, [this]() {
+      regs_.set(DPL_CTRL, 0);
+      model_.set_enable(false);
+      enabled_ = false;
+      counting_ = false;
+    });
+    const bool taken = model_.frames_opened() != opened;
+    if (!taken) --sof_count_;
+    if (taken != (offset >= 0))
+      fail("the model %s frame %u after a disable at offset %lld", taken ? "opened" : "did not open", frame,
+           static_cast<long long>(offset));
+    const uint32_t count = read(DPL_FRAME_COUNT);
+    if (count != model_.frames_opened())
+      fail("FRAME_COUNT reads %u after a disable at offset %lld, the model %u", count, static_cast<long long>(offset),
+           model_.frames_opened());
+    note("disable at offset %lld: frame %u %s", static_cast<long long>(offset), frame,
+         taken ? "is opened and padded" : "is dropped");
+    return;
+  }
+
+  if (options_.meet == "clear") {
+    // Commit, then clear COMMIT_TAKEN around the start of frame that takes the commit
+    write(DPL_COMMIT, DPL_COMMIT_GO);
+    model_.set_next_regs(regs_);
+    ++commits_;
+    const int64_t offset = meet_at_start(false, DPL_IRQ_STATUS, DPL_IRQ_COMMIT_TAKEN, []() {});
+    const uint32_t status = read(DPL_IRQ_STATUS);
+    if (static_cast<bool>(status & DPL_IRQ_COMMIT_TAKEN) != (offset <= 0))
+      fail("IRQ_STATUS reads 0x%x after clearing COMMIT_TAKEN at offset %lld from the start of frame", status,
+           static_cast<long long>(offset));
+    if (offset > 0) ++commits_taken_;
+    return;
+  }
+
+  if (options_.meet == "table") {
+    // Load the other tone bank once, then move the tone bank with each frame
+    if (frame == 1) load_tone_values(tone_values(2), 256);
+    write_register(DPL_MAP, regs_.get(DPL_MAP) ^ DPL_MAP_TONE_BANK);
+    write(DPL_COMMIT, DPL_COMMIT_GO);
+    model_.set_next_regs(regs_);
+    ++commits_;
+
+    // Write a tone entry into the bank that this frame leaves, decided around its start of frame; the
+    // next frame reads that bank
+    const uint32_t address = DPL_TONE_ENTRY(random_.range(0, 255));
+    const uint32_t value = static_cast<uint32_t>(random_.range(0, 255));
+    const uint32_t bank = model_.table_bank(address);
+    const int64_t decided = meet_at_start(false, address, value, []() {}, 1);
+    if (placed_.response != kRespOkay) {
+      fail("tone write to free bank %u decided at offset %lld from the start of frame answered with %u", bank,
+           static_cast<long long>(decided), placed_.response);
+    } else {
+      model_.write_table(address, value);
+    }
+    if (model_.table_bank(address) != bank)
+      fail("the start of frame moved the writable tone bank from %u", bank);
+    const uint64_t wait = placed_.answer_cycle - placed_.taken;
+    if (wait > kTableAnswerCycles)
+      fail("tone write decided at offset %lld answered %llu cycles after its transfers",
+           static_cast<long long>(decided), static_cast<unsigned long long>(wait));
+    note("tone write to bank %u decided at offset %lld, answered %llu cycles after its transfers", bank,
+         static_cast<long long>(decided), static_cast<unsigned long long>(wait));
+    return;
+  }
+
+  // Commit a new grid bank, then read STATUS with its sampling cycle around the start of frame
+  write_register(DPL_CAL, regs_.get(DPL_CAL) ^ DPL_CAL_BANK);
+  write(DPL_COMMIT, DPL_COMMIT_GO);
+  model_.set_next_regs(regs_);
+  ++commits_;
+  const int64_t offset = meet_at_start(true, DPL_STATUS, 0, []() {});
+  const uint32_t status = placed_read_.read_data;
+  check_writable_banks(status);
+  const bool before = offset <= 0;
+  if (static_cast<bool>(status & DPL_STATUS_PENDING) != before)
+    fail("STATUS sampled at offset %lld from the start of frame reads 0x%08x; PENDING should be %d",
+         static_cast<long long>(offset), status, before);
+}
+
+void Bench::meet_access() {
+  // Read and write one register with the write placed around the read's sampling cycle
+  const uint32_t addresses[] = {DPL_IRQ_ENABLE, DPL_STS_THRESH};
+  const uint32_t masks[] = {0xFu, DPL_STS_THRESH_MASK};
+  for (int round = 0; round < 5; ++round)
+    for (uint32_t k = 0; k < 2; ++k) {
+      const uint32_t address = addresses[k];
+      const uint32_t before = read(address);
+      uint32_t data = static_cast<uint32_t>(random_.next()) & masks[k];
+      if (data == before) data ^= 1;
+      const int offset = -2 + static_cast<int>(meet_index_++ % 5);
+      const uint64_t base = cycle_ + 2;
+      placed_read_ = PlacedAccess();
+      placed_read_.active = true;
+      placed_read_.is_read = true;
+      placed_read_.address = address;
+      placed_read_.offer = base;
+      placed_ = PlacedAccess();
+      placed_.active = true;
+      placed_.address = address;
+      placed_.data = data;
+      placed_.offer = static_cast<uint64_t>(static_cast<int64_t>(base) + offset);
+      const uint64_t start = cycle_;
+      while (!placed_.answered || !placed_read_.answered) {
+        meet_drive();
+        tick();
+        if (cycle_ - start > kControlTimeout) throw BenchAbort{"a read and a write of one register did not complete"};
+      }
+      control_ = ControlPins();
+      placed_.active = false;
+      placed_read_.active = false;
+      regs_.set(address, data);
+      const int64_t met = static_cast<int64_t>(placed_.acts) - static_cast<int64_t>(placed_read_.acts);
+      const uint32_t want = met < 0 ? data : before;
+      ++meet_offsets_[met];
+      note("read of 0x%05x samples in cycle %llu, the write of 0x%08x acts in cycle %llu (offset %lld), the read "
+           "returns 0x%08x",
+           address, static_cast<unsigned long long>(placed_read_.acts), data,
+           static_cast<unsigned long long>(placed_.acts), static_cast<long long>(met), placed_read_.read_data);
+      if (placed_read_.read_data != want)
+        fail("read of 0x%05x returns 0x%08x with a write of 0x%08x at offset %lld; expected 0x%08x", address,
+             placed_read_.read_data, data, static_cast<long long>(met), want);
+    }
+  write_register(DPL_IRQ_ENABLE, DPL_IRQ_FRAME_DONE | DPL_IRQ_GEOM_ERR | DPL_IRQ_DMA_ERR | DPL_IRQ_COMMIT_TAKEN);
+}
+
+void Bench::meet_report() {
+  std::string text;
+  for (const auto& entry : meet_offsets_) {
+    char part[40];
+    std::snprintf(part, sizeof(part), " %+lld:%u", static_cast<long long>(entry.first), entry.second);
+    text += part;
+  }
+  std::printf("dpl_tb: meet %s, offsets and counts%s\n", options_.meet.c_str(), text.c_str());
+  for (int offset = -1; offset <= 1; ++offset)
+    if (meet_offsets_[offset] == 0) fail("the sweep never placed the access at offset %d from its event", offset);
 }

@@ -5,6 +5,7 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <map>
 #include <memory>
 #include <set>
@@ -80,6 +81,23 @@ class Bench {
 
   using Knot = std::array<int16_t, 12>;
 
+  // A register access offered in a chosen cycle, for requests that meet
+  struct PlacedAccess {
+    bool active = false;
+    bool is_read = false;
+    uint32_t address = 0;
+    uint32_t data = 0;
+    uint64_t offer = 0;
+    bool address_taken = false;
+    bool data_taken = false;
+    uint64_t taken = 0;
+    uint64_t acts = ~0ull;  // the write's own cycle, or the read's sampling cycle
+    bool answered = false;
+    uint64_t answer_cycle = 0;
+    uint32_t response = 0;
+    uint32_t read_data = 0;
+  };
+
   // One clock cycle of every model around the block
   void tick();
   void on_video_beat(const VideoBeat& beat);
@@ -131,6 +149,15 @@ class Bench {
   bool sweep_reset_due();
   bool sweep_armed() const;
   uint64_t sweep_offset() const;
+
+  // Requests that meet a start of frame
+  void meet_frame(uint32_t frame);
+  int64_t meet_at_start(bool is_read, uint32_t address, uint32_t data, const std::function<void()>& act,
+                        int64_t decision = 0);
+  void meet_drive();
+  void meet_follow(uint64_t now);
+  void meet_access();
+  void meet_report();
 
   // Frame checks
   void check_frame(const DplFrameOut& frame);
@@ -224,6 +251,20 @@ class Bench {
   bool exact_applies_ = false;
   uint32_t truth_frames_ = 0;
   uint64_t exact_checked_ = 0;
+
+  // Requests that meet
+  PlacedAccess placed_;
+  PlacedAccess placed_read_;
+  bool probe_sof_ = false;
+  bool probe_sof_handled_ = false;
+  bool probe_write_ = false;
+  uint64_t sof_accept_cycle_ = 0;
+  bool meet_buffering_ = false;
+  std::deque<DplInBeat> meet_beats_;
+  int64_t meet_delay_ = 2;
+  uint32_t meet_index_ = 0;
+  uint32_t meet_next_ = 1;
+  std::map<int64_t, uint32_t> meet_offsets_;
 
   // Results
   uint64_t failures_ = 0;

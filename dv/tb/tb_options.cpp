@@ -67,6 +67,21 @@ std::string contradiction(const Options& options, const std::vector<std::string>
       return "--busy-write leaves one entry of the third list unwritten, which would unsort a defect list";
   }
   if (options.busy_write && options.reload_table.empty()) return "--busy-write needs --reload-after-commit";
+  if (!options.meet.empty()) {
+    static const char* const kKinds[] = {"commit", "bank", "enable", "clear", "status", "table", "access"};
+    const bool rgb = std::find(options.planes.begin(), options.planes.end(), DPL_FMT_RGB) != options.planes.end();
+    if (std::find(std::begin(kKinds), std::end(kKinds), options.meet) == std::end(kKinds))
+      return "--meet takes commit, bank, enable, clear, status, table or access";
+    if (events > 0 || !options.reload_table.empty() || options.reset_sweep > 0) return "--meet runs alone";
+    if (options.meet != "access" && options.frames < 8)
+      return "--meet sweeps its request over the frames; give --frames 8 or more";
+    if (options.vblank != 0) return "--meet places its request against the frame start; give --vblank 0";
+    if (options.meet == "commit" && (rgb || options.cal_knots_x > 0 || options.dms == DPL_FORMAT_DMS_SUPER))
+      return "--meet commit changes the plane formats and the grid bank; give no rgb plane, no --cal and no super";
+    if ((options.meet == "bank" || options.meet == "table") && !rgb)
+      return "--meet bank and --meet table use the tone table; give an rgb plane";
+    if (options.expect_accept >= 0.0 || options.expect_latency_lines >= 0.0) return "--meet measures no target";
+  }
   if (options.load_pending && options.reload_table.empty()) return "--load-pending needs --reload-after-commit";
   if (options.load_pending && options.busy_write) return "--load-pending writes no busy bank; give it without --busy-write";
   if (options.reset_sweep > 0 && options.reset_drain >= 0) return "--reset-sweep and --reset-drain both place the reset";
@@ -158,7 +173,9 @@ bool parse_options(int argc, char** argv, Options& options) {
     std::string value = argv[++i];
     bool ok = true;
 
-    if (name == "--scene") {
+    if (name == "--meet") {
+      options.meet = value;
+    } else if (name == "--scene") {
       options.scene = value;
       ok = value == "malus" || value == "edges" || value == "uniform" || value == "gratings" ||
            value == "random";

@@ -20,6 +20,10 @@ module dpl_cpd_cover (
 
     input logic irq,
 
+    input logic                            s_axil_arvalid,
+    input logic                            s_axil_arready,
+    input logic [`DPL_CPD_AXIL_ADDR_W-1:0] s_axil_araddr,
+
     // Settings and frame events between the units
     input logic                      cfg_enable,
     input logic [  `DPL_CPD_X_W-1:0] act_width,
@@ -43,14 +47,17 @@ module dpl_cpd_cover (
     input logic [`DPL_CPD_AXIL_ADDR_W-1:0] reg_wr_addr,
     input logic                            reg_wr_go,
     input logic                            reg_wr_low_byte,
+    input logic [                     7:0] reg_wr_byte,
 
     // Geometry checker
     input logic       slice_valid,
     input logic       slice_sof,
+    input logic       slice_ready,
     input logic       barrier_closed,
     input logic       geom_waiting,
     input logic       geom_in_line,
-    input logic       geom_last_row
+    input logic       geom_last_row,
+    input logic [`DPL_CPD_ERR_W-1:0] geom_err_next
 );
 
   localparam LANES = `DPL_CPD_LANES;
@@ -156,6 +163,36 @@ module dpl_cpd_cover (
 
   wire commit_write = reg_wr_en && reg_wr_addr == `DPL_CPD_REG_COMMIT && reg_wr_low_byte && reg_wr_go;
 
+  // Requests that meet in one cycle
+  // The testbench top reads these wires to place its writes, and the cover points below count the hits.
+  wire beat_handled = slice_valid && slice_ready;
+  wire sof_handled = beat_handled && slice_sof;
+  wire low_write = reg_wr_en && reg_wr_low_byte;
+  wire ctrl_write = low_write && reg_wr_addr == `DPL_CPD_REG_CTRL;
+  wire shadow_write = reg_wr_en && reg_wr_addr >= `DPL_CPD_REG_GEOM && reg_wr_addr <= `DPL_CPD_REG_WB1
+                      && reg_wr_addr[1:0] == 2'b00;
+  // A code counts from the cycle in which the front end handles its beat, one cycle before fe_err
+  wire [2:0] irq_event = {commit_taken, |geom_err_next, frame_done};
+  wire [2:0] irq_clear = (low_write && reg_wr_addr == `DPL_CPD_REG_IRQ_STATUS) ? reg_wr_byte[2:0] : 3'b000;
+  wire [`DPL_CPD_ERR_W-1:0] err_clear =
+      (low_write && reg_wr_addr == `DPL_CPD_REG_ERR) ? reg_wr_byte[`DPL_CPD_ERR_W:1] : '0;
+
+  // Track the error bits as ERR holds them
+  logic [`DPL_CPD_ERR_W-1:0] err_held;
+  always_ff @(posedge aclk) begin
+    if (!aresetn) err_held <= '0;
+    else err_held <= (err_held & ~err_clear) | fe_err;
+  end
+
+  // A read samples its register in the cycle after its address transfer
+  logic read_sample;
+  logic [`DPL_CPD_AXIL_ADDR_W-1:0] read_address;
+  always_ff @(posedge aclk) begin
+    if (!aresetn) read_sample <= 1'b0;
+    else read_sample <= s_axil_arvalid && s_axil_arready;
+    if (s_axil_arvalid && s_axil_arready) read_address <= s_axil_araddr;
+  end
+
   default clocking @(posedge aclk); endclocking
   default disable iff (!aresetn);
 
@@ -189,6 +226,25 @@ module dpl_cpd_cover (
   c_disable_mid_frame : cover property ($fell(cfg_enable) && frame_open);
   c_enable_mid_stream : cover property (enable_waiting && video_fire && !s_axis_video_tuser[0]);
   c_barrier_hold : cover property (cfg_enable && geom_waiting && slice_valid && slice_sof && barrier_closed);
+
+  // Requests in the cycle in which the front end handles a start of frame
+  c_commit_at_sof : cover property (commit_write && sof_handled && cfg_enable);
+  c_shadow_write_at_sof : cover property (shadow_write && sof_handled && cfg_enable && pending);
+  c_disable_at_sof : cover property (ctrl_write && !reg_wr_byte[0] && sof_handled && cfg_enable);
+  c_enable_at_sof : cover property (ctrl_write && reg_wr_byte[0] && sof_handled && !cfg_enable);
+
+  // Write-one-to-clear against the event that sets the bit, and a read beside a write
+  c_irq_clear_at_event : cover property (|(irq_clear & irq_event));
+  c_err_clear_at_event : cover property (|(err_clear & geom_err_next));
+  c_err_first_after_clear : cover property ((|geom_err_next) && (|(err_held & err_clear))
+                                            && !(|(err_held & ~err_clear)));
+  c_read_write_one_register : cover property (read_sample && reg_wr_en && read_address == reg_wr_addr);
+
+  // Enable changes in mid-frame while the input register slice holds beats
+  c_disable_slice_full : cover property (ctrl_write && !reg_wr_byte[0] && cfg_enable && frame_open
+                                         && !s_axis_video_tready);
+  c_enable_slice_busy : cover property (ctrl_write && reg_wr_byte[0] && !cfg_enable && slice_valid
+                                        && !slice_sof);
 
   // Input pacing and back-pressure
   c_odd_lines_back_to_back : cover property (odd_line_end && video_fire && act_width[2]);
@@ -227,6 +283,9 @@ bind dpl_cpd_top dpl_cpd_cover u_cpd_cover (
     .m_axis_stokes_tuser (m_axis_stokes_tuser),
     .m_axis_stokes_tlast (m_axis_stokes_tlast),
     .irq                 (irq),
+    .s_axil_arvalid      (s_axil_arvalid),
+    .s_axil_arready      (s_axil_arready),
+    .s_axil_araddr       (s_axil_araddr),
     .cfg_enable          (cfg_enable),
     .act_width           (act_width),
     .act_height          (act_height),
@@ -247,10 +306,48 @@ bind dpl_cpd_top dpl_cpd_cover u_cpd_cover (
     .reg_wr_addr         (u_reg.wr_addr),
     .reg_wr_go           (u_reg.wr_data[`DPL_CPD_REG_COMMIT_GO_BIT]),
     .reg_wr_low_byte     (u_reg.wr_strb[0]),
+    .reg_wr_byte         (u_reg.wr_data[7:0]),
     .slice_valid         (u_fe.in_valid),
     .slice_sof           (u_fe.in_sof),
+    .slice_ready         (u_fe.in_ready),
     .barrier_closed      (u_fe.u_geom.in_flight_reg),
     .geom_waiting        (u_fe.u_geom.state_reg == 2'd0),
     .geom_in_line        (u_fe.u_geom.state_reg == 2'd1),
-    .geom_last_row       (u_fe.u_geom.row_reg == u_fe.u_geom.row_last_reg)
+    .geom_last_row       (u_fe.u_geom.row_reg == u_fe.u_geom.row_last_reg),
+    .geom_err_next       (u_fe.u_geom.err_next)
+);
+
+// Hand the cover module's frame and register events to the testbench top
+module dpl_cpd_probe (
+    input  logic                      beat_handled,
+    input  logic                      sof_handled,
+    input  logic                      reg_write,
+    input  logic [               2:0] irq_event,
+    input  logic [`DPL_CPD_ERR_W-1:0] geom_err,
+    output logic                      probe_beat_handled,
+    output logic                      probe_sof_handled,
+    output logic                      probe_reg_write,
+    output logic [               2:0] probe_irq_event,
+    output logic [`DPL_CPD_ERR_W-1:0] probe_geom_err
+);
+
+  assign probe_beat_handled = beat_handled;
+  assign probe_sof_handled = sof_handled;
+  assign probe_reg_write = reg_write;
+  assign probe_irq_event = irq_event;
+  assign probe_geom_err = geom_err;
+
+endmodule
+
+bind dpl_cpd_tb dpl_cpd_probe u_cpd_probe (
+    .beat_handled      (u_dut.u_cpd_cover.beat_handled),
+    .sof_handled       (u_dut.u_cpd_cover.sof_handled),
+    .reg_write         (u_dut.u_cpd_cover.reg_wr_en),
+    .irq_event         (u_dut.u_cpd_cover.irq_event),
+    .geom_err          (u_dut.u_cpd_cover.fe_err),
+    .probe_beat_handled(probe_beat_handled),
+    .probe_sof_handled (probe_sof_handled),
+    .probe_reg_write   (probe_reg_write),
+    .probe_irq_event   (probe_irq_event),
+    .probe_geom_err    (probe_geom_err)
 );

@@ -84,7 +84,7 @@ CpdBench::CpdBench(const CpdOptions& options, VerilatedContext* context)
   source_.set_geometry(source_set_.width(), source_set_.height());
   source_.set_hold(true);
   measure_latency_ = options.fault == CpdFault::none && !options.commit_last_line && !options.disable_mid &&
-                     !options.enable_mid && options.reset == CpdReset::none;
+                     !options.enable_mid && options.reset == CpdReset::none && options.meet == CpdMeet::none;
 }
 
 CpdBench::~CpdBench() { top_->final(); }
@@ -124,7 +124,7 @@ void CpdBench::abort_run(const char* format, ...) {
 
 std::vector<uint16_t> CpdBench::source_pixels(uint32_t frame, uint32_t width, uint32_t height) {
   SourceFrame record;
-  record.faulty = options_.fault != CpdFault::none && frame == options_.fault_frame;
+  record.faulty = options_.fault != CpdFault::none && (frame == options_.fault_frame || options_.meet == CpdMeet::err);
   std::vector<uint16_t> raw;
   if (options_.scene == "flat") {
     raw.assign(static_cast<size_t>(width) * height, static_cast<uint16_t>(options_.value));
@@ -176,7 +176,8 @@ void CpdBench::report_scope() {
   else if (options_.out_ready < 1.0 || options_.out_stall > 0)
     skip("latency target", "the output is not always ready (latency is printed only)");
   if (options_.expect_accept < 0.0) skip("input acceptance target", "no --expect-accept was given");
-  skip("ERR_FIRST after a W1C clear meets a new error", "the port can't time it against the front end");
+  if (options_.meet != CpdMeet::err)
+    skip("ERR_FIRST after a W1C clear meets a new error", "only --meet err times it against the front end");
   if (options_.reset != CpdReset::none)
     std::printf("dpl_cpd_tb: note: the frame cut by the reset is not compared; the frames after it are\n");
 }
@@ -187,6 +188,10 @@ void CpdBench::drive_output_ready() {
   // Long stalls come every few stall lengths; otherwise ready is drawn each cycle
   if (force_ready_) {
     out_ready_ = true;
+    return;
+  }
+  if (stall_output_) {
+    out_ready_ = false;
     return;
   }
   if (options_.out_stall > 0) {
@@ -266,6 +271,12 @@ void CpdBench::tick() {
   fire_.video_ready = top.s_axis_video_tready;
   const bool out_valid = top.m_axis_stokes_tvalid;
   const bool out_fire = out_valid && out_ready_;
+  out_valid_ = out_valid;
+  probe_.beat_handled = top.probe_beat_handled;
+  probe_.sof_handled = top.probe_sof_handled;
+  probe_.reg_write = top.probe_reg_write;
+  probe_.irq_event = top.probe_irq_event;
+  probe_.geom_err = top.probe_geom_err;
   const bool irq = top.irq;
   SeenBeat seen;
   if (out_valid) {
@@ -317,7 +328,9 @@ void CpdBench::tick() {
   context_->timeInc(1);
   const uint64_t now = cycle_++;
 
-  if (reset_n_ && in_fire) {
+  if (options_.meet != CpdMeet::none && reset_n_) {
+    meet_dispatch(now, in_fire, in_beat);
+  } else if (reset_n_ && in_fire) {
     last_progress_ = cycle_;
     on_input(in_beat, now);
   }
@@ -717,6 +730,7 @@ void CpdBench::reset_block(uint32_t cycles) {
 
   // Restart every model with the block
   model_.reset();
+  slice_.clear();
   shadow_ = CpdSet();
   enabled_ = false;
   counting_ = false;
@@ -994,7 +1008,7 @@ void CpdBench::handle_irq() {
   if (status & DPL_CPD_IRQ_GEOM_ERR) {
     const uint32_t err = read(DPL_CPD_ERR);
     if (err & ~model_.err_bits()) fail("ERR reads 0x%02x, the model has recorded 0x%02x", err, model_.err_bits());
-    if (err == 0) fail("GEOM_ERR is set with ERR reading 0");
+    if (err == 0 && options_.meet != CpdMeet::err) fail("GEOM_ERR is set with ERR reading 0");
     const uint32_t first = read(DPL_CPD_ERR_FIRST);
     if (first != model_.err_first())
       fail("ERR_FIRST reads 0x%08x, the model 0x%08x (code %u of frame %u)", first, model_.err_first(),
@@ -1019,6 +1033,10 @@ void CpdBench::wait_idle(const char* why) {
 // Mid-run events
 
 void CpdBench::events() {
+  if (options_.meet != CpdMeet::none) {
+    meet_events();
+    return;
+  }
   // Re-enable before the next frame after a disable
   if (reenable_pending_ && source_.waiting_at_start()) {
     reenable_pending_ = false;
@@ -1251,9 +1269,11 @@ int CpdBench::run() {
     report_scope();
     reset_block(options_.reset_cycles ? options_.reset_cycles : static_cast<uint32_t>(random_.range(1, 8)));
     check_registers();
+    if (options_.meet == CpdMeet::access) meet_access();
     program(source_set_);
     commit(source_set_, "of the first configuration");
     if (!options_.enable_mid) set_enable(true);
+    if (options_.meet == CpdMeet::err) source_.set_hold_line(static_cast<int>(source_set_.height()));
     source_.set_hold(false);
 
     while (!source_.done()) {
@@ -1261,9 +1281,12 @@ int CpdBench::run() {
       if (last_irq_ && !in_handler_) handle_irq();
       events();
     }
+    source_.set_hold_sof(false);
+    source_.set_hold_line(-1);
     drain();
     final_checks();
     report_measurements();
+    if (options_.meet != CpdMeet::none) meet_report();
   } catch (const CpdAbort& abort) {
     ++failures_;
     std::printf("ERROR [cycle %llu] %s\n", static_cast<unsigned long long>(cycle_), abort.reason.c_str());

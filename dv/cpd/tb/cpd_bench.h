@@ -5,6 +5,7 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <map>
 #include <memory>
 #include <string>
@@ -56,6 +57,38 @@ class CpdBench {
     uint32_t rdata = 0;
     uint32_t rresp = 0;
     bool video_ready = false;
+  };
+
+  // Cover-module events of one cycle
+  struct Probe {
+    bool beat_handled = false;
+    bool sof_handled = false;
+    bool reg_write = false;
+    uint32_t irq_event = 0;
+    uint32_t geom_err = 0;
+  };
+
+  // A write or read offered in a chosen cycle, for requests that meet
+  struct TimedAccess {
+    bool active = false;
+    bool is_read = false;
+    uint32_t address = 0;
+    uint32_t data = 0;
+    uint64_t offer = 0;
+    bool address_taken = false;
+    bool data_taken = false;
+    uint64_t taken = 0;
+    uint64_t acts = ~0ull;  // the write's own cycle, or the read's sampling cycle
+    bool answered = false;
+    uint64_t answer_cycle = 0;
+    uint32_t response = 0;
+    uint32_t read_data = 0;
+  };
+
+  // An input beat taken at the port, waiting in the register slice
+  struct SliceBeat {
+    CpdInBeat beat;
+    uint64_t cycle = 0;
   };
 
   // One output beat as the port showed it
@@ -138,6 +171,28 @@ class CpdBench {
   std::vector<uint16_t> source_pixels(uint32_t frame, uint32_t width, uint32_t height);
   void report_scope();
   void report_measurements();
+
+  // Requests that meet
+  void meet_dispatch(uint64_t now, bool in_fire, const CpdInBeat& in_beat);
+  void meet_drive();
+  void meet_act(uint64_t now);
+  void meet_run_until(uint64_t limit_cycles, const char* what, const std::function<bool()>& finished);
+  void meet_events();
+  void meet_settle();
+  void meet_drain_output();
+  int meet_next_offset();
+  int64_t meet_at_start(uint32_t address, uint32_t data);
+  int64_t meet_at_frame_end(uint32_t address, uint32_t data);
+  int64_t meet_at_line(uint32_t address, uint32_t data);
+  void meet_commit(uint32_t frame);
+  void meet_shadow(uint32_t frame);
+  void meet_enable(uint32_t frame);
+  void meet_clear(uint32_t frame);
+  void meet_err(uint32_t frame);
+  void meet_access();
+  void meet_slice(uint32_t frame);
+  void meet_tally(int64_t offset);
+  void meet_report();
 
   void fail(const char* format, ...);
   void note(const char* format, ...);
@@ -244,6 +299,24 @@ class CpdBench {
   uint64_t accepted_cycles_ = 0;
   uint64_t valid_after_output_ = 0;
   uint64_t accepted_after_output_ = 0;
+
+  // Requests that meet
+  Probe probe_;
+  TimedAccess timed_;
+  TimedAccess timed_read_;
+  std::deque<SliceBeat> slice_;
+  bool stall_output_ = false;
+  bool out_valid_ = false;
+  uint64_t sof_handled_cycle_ = 0;
+  uint64_t beat_handled_cycle_ = 0;
+  uint64_t last_beat_cycle_ = 0;
+  uint64_t irq_event_cycle_[3] = {0, 0, 0};
+  uint64_t geom_err_cycle_ = 0;
+  int64_t start_delay_ = 2;
+  uint32_t meet_frame_ = 0;
+  uint32_t meet_index_ = 0;
+  uint32_t meet_turns_ = 0;
+  std::map<int64_t, uint32_t> meet_offsets_;
 
   uint64_t failures_ = 0;
 };

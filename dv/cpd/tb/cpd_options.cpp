@@ -67,12 +67,30 @@ bool parse_fault(const std::string& text, CpdFault& fault) {
   return false;
 }
 
+const struct {
+  const char* name;
+  CpdMeet meet;
+} kMeets[] = {{"commit", CpdMeet::commit}, {"shadow", CpdMeet::shadow}, {"enable", CpdMeet::enable},
+              {"clear", CpdMeet::clear},   {"err", CpdMeet::err},       {"access", CpdMeet::access},
+              {"slice", CpdMeet::slice}};
+
 // Name the first combination that the harness can't check, or return an empty string
 std::string contradiction(const CpdOptions& options) {
   const int events = (options.fault != CpdFault::none && !options.early_commit) + options.commit_last_line +
                      options.early_commit + options.disable_mid + options.enable_mid +
                      (options.reset != CpdReset::none);
   if (events > 1) return "give at most one mid-run event (fault, commit, disable, enable or reset)";
+  if (options.meet != CpdMeet::none) {
+    if (events > 0 && !(options.meet == CpdMeet::err && options.fault == CpdFault::extra_lines && events == 1))
+      return "--meet runs alone, except --meet err, which takes --fault extra";
+    if (options.meet == CpdMeet::err && options.fault != CpdFault::extra_lines)
+      return "--meet err needs --fault extra";
+    if (options.meet != CpdMeet::access && options.frames < 8)
+      return "--meet sweeps its request over the frames; give --frames 8 or more";
+    if (options.expect_latency || options.expect_accept >= 0.0) return "--meet measures no target";
+    if (options.vblank != 0 || options.pace < 1.0)
+      return "--meet places its requests against the source's own pace; give --vblank 0 and no --pace";
+  }
   if (options.early_commit && options.fault != CpdFault::none && options.fault != CpdFault::early_sof)
     return "--early-commit makes its own early start of frame";
   if (options.fault != CpdFault::none && options.frames < options.fault_frame + 2)
@@ -121,6 +139,12 @@ void cpd_build_map(uint32_t order, const uint32_t angles[4], uint32_t phase_x, u
     }
   *map0 = static_cast<uint32_t>(map);
   *map1 = static_cast<uint32_t>(map >> 32);
+}
+
+const char* cpd_meet_name(CpdMeet meet) {
+  for (const auto& entry : kMeets)
+    if (entry.meet == meet) return entry.name;
+  return "none";
 }
 
 const char* cpd_fault_name(CpdFault fault) {
@@ -234,7 +258,12 @@ bool cpd_parse_options(int argc, char** argv, CpdOptions& options) {
       fault_frame_given = true;
     } else if (name == "--early-height") good = to_uint(value, options.early_height) && options.early_height <= 0x3FFF;
     else if (name == "--reset-cycles") good = to_uint(value, options.reset_cycles) && options.reset_cycles >= 1;
-    else if (name == "--expect-accept") good = to_double(value, options.expect_accept);
+    else if (name == "--meet") {
+      const auto found = std::find_if(std::begin(kMeets), std::end(kMeets),
+                                      [&](const auto& entry) { return value == entry.name; });
+      good = found != std::end(kMeets);
+      if (good) options.meet = found->meet;
+    } else if (name == "--expect-accept") good = to_double(value, options.expect_accept);
     else if (name == "--watchdog") {
       uint32_t cycles = 0;
       good = to_uint(value, cycles) && cycles > 0;

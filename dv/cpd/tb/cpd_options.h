@@ -9,6 +9,9 @@
 enum class CpdFault { none, short_line, long_line, no_eol, early_sof, extra_lines, no_sof };
 enum class CpdReset { none, mid, flush };
 
+// Requests placed in one cycle with a frame event, swept over the frames
+enum class CpdMeet { none, commit, shadow, enable, clear, err, access, slice };
+
 struct CpdOptions {
   std::string scene = "random";
   double noise = 0.0;
@@ -50,6 +53,7 @@ struct CpdOptions {
   bool enable_mid = false;
   CpdReset reset = CpdReset::none;
   uint32_t reset_cycles = 0;
+  CpdMeet meet = CpdMeet::none;
 
   // Targets and limits
   double expect_accept = -1.0;
@@ -72,3 +76,4 @@ void cpd_build_map(uint32_t order, const uint32_t angles[4], uint32_t phase_x, u
                    uint32_t* map1);
 
 const char* cpd_fault_name(CpdFault fault);
+const char* cpd_meet_name(CpdMeet meet);

@@ -13,7 +13,8 @@ void CpdSource::build_frame(uint32_t index) {
   const uint32_t height = height_;
   const uint32_t beats = width / 4;
   std::vector<uint16_t> raw = pixels_(index, width, height);
-  const bool faulty = options_.fault != CpdFault::none && index == options_.fault_frame;
+  const bool faulty = options_.fault != CpdFault::none &&
+                      (index == options_.fault_frame || options_.meet == CpdMeet::err);
   const CpdFault fault = faulty ? options_.fault : CpdFault::none;
   const uint32_t lines = fault == CpdFault::extra_lines ? height + 2 : height;
 
@@ -104,6 +105,7 @@ void CpdSource::step(bool accepted) {
     build_frame(next_frame_++);
     if (queue_.empty()) return;
   }
+  if (hold_line_ >= 0 && queue_.front().line == static_cast<uint32_t>(hold_line_) && queue_.front().beat == 0) return;
   if (queue_.front().gap > 0) {
     idle_ = queue_.front().gap - 1;
     queue_.front().gap = 0;

@@ -39,6 +39,13 @@ class CpdSource {
   // Hold every beat, or only the next start of frame, after the beat on the bus is taken
   void set_hold(bool hold) { hold_ = hold; }
   void set_hold_sof(bool hold) { hold_sof_ = hold; }
+
+  // Hold before the first beat of the given line of any frame, or -1 for none
+  void set_hold_line(int line) { hold_line_ = line; }
+  bool holding_line() const {
+    return hold_line_ >= 0 && !presenting_ && idle_ == 0 && !queue_.empty() &&
+           queue_.front().line == static_cast<uint32_t>(hold_line_) && queue_.front().beat == 0;
+  }
   bool held() const { return hold_; }
   bool presenting() const { return presenting_; }
 
@@ -81,6 +88,7 @@ class CpdSource {
   bool presenting_ = false;
   bool hold_ = false;
   bool hold_sof_ = false;
+  int hold_line_ = -1;
   uint32_t idle_ = 0;
   uint32_t next_frame_ = 0;
   uint32_t frames_ = 0;

@@ -392,11 +392,12 @@ hang in the specified range of operation.
   whole table must then be loaded again, so firmware polls the busy bit and
   the writable-bank field before a load. The defect list stays busy by the
   same rule, although the older frame's walk has already ended.
-- No case writes `COMMIT` in the same cycle as a start of frame, because the
-  testbench holds the video while it commits, and no case writes a bank
-  field while a commit is pending. The register checker's assertions on the
-  writable bank and the busy bits would check both, but no case drives them.
-- No cover point of the test plan counts a dropped table write yet.
+- No case places a table write whose decision cycle meets the last frame
+  that uses its bank leaving, a `STATUS` read with a frame leaving in its
+  sampling cycle, a W1C write other than `COMMIT_TAKEN` in the cycle of its
+  event, or a W1C write that clears the last `ERR` bit as a new error
+  comes. The specification's "Requests that meet" table names the case
+  that runs each other row.
 - No case changes the enabled planes while an older frame drains under slow
   memory. The space signal counts every plane FIFO, and the FIFO overflow
   assertion runs in every case.
@@ -429,17 +430,20 @@ hang in the specified range of operation.
   event, aims `--err-resp` at frames 1 to 3 only, and skips the whole frame
   in the check against the true Stokes values when geometry padding falls
   inside the real area. The random draw does not use
-  `--reload-after-commit`, `--busy-write`, `--load-pending`, `--reset-sweep`
-  or the `kept` defect pattern.
+  `--reload-after-commit`, `--busy-write`, `--load-pending`, `--reset-sweep`,
+  `--meet` or the `kept` defect pattern.
 - Reserved `FORMAT.LAYOUT` values (not a permutation) keep the geometry and
   the writes, but the plane values are undefined.
-- Color-polarization demosaic: the testbench can't time two requests into
-  one cycle from the ports, so the rows of "Requests that meet" that need a
-  COMMIT, a shadow write or a disable in the cycle in which the front end
-  handles a start of frame, a W1C write in the cycle of the event that sets
-  the bit, or a read and a write of one register in one cycle are not run.
-  Disable and enable in mid-frame run only with the input register slice
-  empty, and `FRAME_COUNT` never wraps in a case.
+- Color-polarization demosaic: a W1C write to `ERR` or to the `GEOM_ERR`
+  interrupt bit that acts one cycle after the front end handles the beat
+  that records a code leaves the bit set, and `ERR_FIRST` takes that code,
+  because the register block takes the code a cycle late. The
+  specification counts the code from the front end's cycle
+  (`meet_err_clear_at_event`, a listed known issue of the suite).
+- Color-polarization demosaic: `FRAME_COUNT` never wraps in a case. The
+  smallest frame takes about 143 cycles, so 65,536 frames take about 9.4
+  million cycles, about 13 minutes in the simulator, beyond the suite's
+  300 s a case.
 - Color-polarization demosaic: the testbench refuses more than one mid-run
   event, a fault together with an early commit, and the latency target with
   any event or fault. H = 8,192 runs at W = 64 only, and the largest frame
