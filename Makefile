@@ -24,8 +24,15 @@ include dv/cpd/unit/win.mk
 include dv/cpd/unit/interp.mk
 include dv/cpd/coverage.mk
 include formal/cpd.mk
+include formal/cpd_move.mk
+include dv/hdr/hdr.mk
+include dv/hdr/model/model.mk
+include dv/hdr/unit/motion.mk
+include dv/hdr/unit/update.mk
+include dv/hdr/unit/state.mk
+include dv/hdr/quality/quality.mk
 
-.PHONY: all lint elab test cpd-test harness synth coverage formal mutants cpd-mutants clean
+.PHONY: all lint elab test cpd-test hdr-test harness synth coverage formal mutants cpd-mutants clean
 
 all: lint test elab
 
@@ -33,11 +40,14 @@ all: lint test elab
 lint:
 	sh scripts/lint.sh
 
-# Model checks, unit testbenches, then the top-level suites of both blocks
-test: model-check sram-unit dms-unit pol-unit dma-unit sts-unit suite random-short cpd-test
+# Model checks, unit testbenches, then the top-level suites of the three blocks
+test: model-check sram-unit dms-unit pol-unit dma-unit sts-unit suite random-short cpd-test hdr-test
 
 # The color-polarization demosaic alone
 cpd-test: cpd-model-check cpd-win-unit cpd-interp-unit cpd-suite cpd-random-short
+
+# The HDR merge and temporal denoiser alone
+hdr-test: hdr-model-check hdr-motion-unit hdr-update-unit hdr-state-unit hdr-suite hdr-random-short
 
 # Coverage, proofs and mutants of both blocks
 coverage: cpd-coverage

@@ -400,3 +400,83 @@ against the plan and found the last two faults. Test names are cases of
        sees the beat and starts the padding
      - specification text; ``fault_early``, ``fault_early_line_start``
        (the testbench refuses a disable together with a fault)
+
+HDR merge and temporal denoiser
+-------------------------------
+
+The plan of ``dpl_hdr_top`` was reviewed before design by reviewers who had
+no part in it, and the nine faults below were fixed in the plan before the
+specification was written. Test names are cases of ``dv/hdr/tests/suite.txt``,
+run by ``make hdr-test``, and the quality figures come from ``make
+hdr-quality``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - two exposures with gains 1.0 and 16.0 and a static pixel whose long
+       samples average 4,080 with a deviation of 30: about one long sample
+       in three reached 4,095, which reset the estimate, and the next short
+       sample replaced it, while the long samples kept were censored about
+       15 codes low
+     - serious
+     - a clipped sample changes an estimate only when its block moved, and
+       the clip level is a register set a few noise deviations below full
+       scale
+     - ``make hdr-quality`` static scenes with pixels near each exposure's
+       clip level
+   * - three exposures with gains 1, 4 and 16 and a pixel clipped in all of
+       them: every sample replaced V, so the output cycled through 256,
+       1,024 and 4,095 at a shift of 8
+     - serious
+     - a bound flag in the state word; a lower bound keeps the largest bound
+       seen and leaves the block as the full-scale code
+     - ``make hdr-quality`` pixels clipped in every exposure
+   * - two counted exposures and the short frame 7 lost before the block:
+       frame 8 took gain 16, every block moved and the output alternated 16
+       times too bright and too dark with no error
+     - serious
+     - the exposure tag comes from ``tuser[2:1]`` of the start-of-frame
+       beat, counting stays as a mode, a tag at or above the count is an
+       error and passes the state through, and ``STATUS`` shows the index of
+       the last frame
+     - ``tag_lost_frame``, ``tag_bad``, ``tag_bad_restart``
+   * - W = 64, x phase 1 and no blanking: the row's last beat completes the
+       blocks of two beats, which needs two accesses of one row buffer in a
+       cycle
+     - minor
+     - the motion unit works one beat behind on both rows throughout, with
+       one more flush beat
+     - ``phase_1_0``, ``phase_1_1``, ``make hdr-motion-unit``
+   * - an odd x phase makes three block thresholds in one beat, more
+       products than the budget holds
+     - minor
+     - a threshold per pixel, t = g_e × ``NOISE``, summed per block, so four
+       products a clock in any phase, with 12-bit table entries
+     - ``phase_*``, ``make hdr-motion-unit``
+   * - an early start of frame in mid-row: a pad's d was V, so every block of
+       the strip moved and split from its pad partners
+     - minor
+     - pad pixels take no part in the decision
+     - ``fault_early``, ``early_commit``, ``early_commit_tagged``
+   * - at W = 64 the barrier takes about 460 cycles with 200-cycle
+       responses, about 29 lines, so four lines of blanking do not hide it
+     - minor
+     - the performance targets hold with vertical blanking of at least four
+       lines and at least 500 cycles
+     - specification text; ``perf_*``, ``latency_narrow``
+   * - one weight per exposure: a short exposure with weight 1 adds noise in
+       the dark, where the long one is far better, and weight 0 stops the
+       averaging where the long one clips
+     - minor
+     - a weight table of 16 levels per exposure
+     - ``make hdr-quality`` noise reduction in the dark and bright range
+   * - the output enable switched off and on in mid-frame sent a partial
+       frame with no start of frame
+     - minor
+     - the output enable and ``OUT`` take effect at a frame start
+     - ``out_toggle_mid``

@@ -208,6 +208,11 @@ front end handles a start-of-frame beat, which is a cycle in which that beat
 is at the head of the slice, the block is enabled and the frame barrier is
 open.
 
+A register write acts in its write cycle, the cycle after the later of its
+``aw`` and ``w`` transfers, and the register holds the new value from the
+next cycle. A register read samples its register in the cycle after its
+``ar`` transfer, so it sees every write whose write cycle came before.
+
 Registers in the shadow set (marked S in the register table) are written by
 firmware at any time and read back the written value. Writing 1 to
 ``COMMIT`` marks the set pending (``STATUS.PENDING``). When the front end
@@ -247,7 +252,11 @@ frame is number 0. ``FRAME_DONE`` is raised once for every frame handled, in
 frame order, within two cycles after the later of these events: the frame's
 last write response is taken, and the frame's last output beat is taken at
 the port (with the frame's output off, the previous frame's ``FRAME_DONE``
-instead). ``STATUS.FRAME`` counts the frames done.
+instead). ``STATUS.FRAME`` counts the frames done. At most 16 frames can wait for
+their ``FRAME_DONE``, and while 16 wait the barrier stays closed. That can
+happen only when a frame's last beats wait in a stalled output while 15 later
+frames run with the output off, and then the stalled output holds the block
+back.
 
 Exposures
 ---------
@@ -519,7 +528,8 @@ error response and 9 a bad exposure tag. Each recorded code sets its bit in
 raises ``TAG_ERR``. The first code recorded since ``ERR`` was last all zero is
 kept in ``ERR_FIRST`` with the number of the frame open at that time (or of
 the last frame handled, between frames). Codes recorded in one cycle are taken
-in increasing order. A bad tag is recorded in the cycle in which its start of
+in increasing order. A code's bits set in the cycle after the cycle that
+records it. A bad tag is recorded in the cycle in which its start of
 frame is handled, with that frame's number.
 
 Registers
@@ -703,10 +713,10 @@ Requests that meet
 
    * - Requests in one cycle
      - Outcome
-   * - ``COMMIT`` write and the start of frame handled
+   * - ``COMMIT`` write cycle and the start of frame handled
      - the frame keeps the set it would have had without the write;
        the commit stays pending for the next frame
-   * - shadow register write and the start of frame handled
+   * - shadow register write cycle and the start of frame handled
      - the frame does not see the write
    * - ``COMMIT`` pending and an early start of frame
      - the cut-short frame is padded with its own set, then the start of frame is handled and
@@ -733,7 +743,7 @@ Requests that meet
      - the frame is a pass frame that starts from no estimate, so it writes V = 0, C = 0, B = 0
    * - ``EXPO.SYNC`` committed in tagged mode
      - no effect on the index
-   * - W1C write to ``IRQ_STATUS`` or ``ERR`` and the event that sets the bit
+   * - W1C write cycle of ``IRQ_STATUS`` or ``ERR`` and the cycle in which an event sets the bit
      - the bit stays set
    * - W1C write that clears the last ``ERR`` bit and a new error
      - ``ERR_FIRST`` records the new error
