@@ -41,6 +41,14 @@ CPD_CONTROL_WORDS = re.compile(
     r"pointer|ptr|barrier|start|done|free|idle|select|grant|issue|tag|entry|flush|phase(?!\s*\[)|"
     r"ctrl|aresetn|emit")
 
+# The HDR state is pixel data, so only its handshake, sequencing and bookkeeping words count as control
+HDR_CONTROL_WORDS = re.compile(
+    r"valid|ready|sof|eol|eof|last|enable|pending|busy|barrier|start|done|idle|issue|tag|flush|phase(?!\s*\[)|"
+    r"aresetn|emit|fire|take|\bpop|push(?!_data)|credit|outstanding|restart|count|held|irq|commit|sync|"
+    r"state_(reg|next|ok|take|pop)|\bstep_|(proc|tail|replay|input|any|wr|taken|start|done)_step|hold|seen|"
+    r"ahead|waiting|room|space|settle|active|in_flight|\bgo\b|head_|beat_reg|wr_en|rd_en|_write\b|\bpass\b|"
+    r"tails|lead|oldest|behind|freed|joins|drop|_empty\b")
+
 # Each block's table, unit files, suite and harness, and the suite cases tried, in order, against a
 # unit's mutants. A unit's files include the shared modules that it instantiates. A mono suite
 # line names its harness, and a CPD suite line holds the options alone.
@@ -106,6 +114,55 @@ BLOCKS = {
                     "commit_last_line_back_to_back", "disable_mid_super", "perf_bilinear_ready60"],
         },
     },
+    "hdr": {
+        "table": "dv/hdr/mutants/table.csv",
+        "list": "rtl/dpl_hdr_{unit}.f",
+        "files": r"\.v$",
+        "shared": {"fe": ["rtl/dpl_geom_check.v"], "reg": ["rtl/dpl_axil_port.v"]},
+        "control": HDR_CONTROL_WORDS,
+        "skip": re.compile(r"^\s*(reg|wire)\s+signed\s*\[[^=]*;"),
+        "suite": "dv/hdr/tests/suite.txt",
+        "harness": "hdr-harness",
+        "build_args": ["BUILD=build"],
+        "binary": "build/hdr/obj/Vdpl_hdr_tb",
+        "work": "build/mutants/hdr",
+        "baseline": True,
+        "candidates": {
+            "reg": ["commit_sweep", "early_commit", "sync_commit", "restart_layout", "restart_geom", "commit_expo",
+                    "commit_gain", "commit_phase", "restart_commit", "restart_write_error", "read_error_mid",
+                    "write_error", "tag_bad", "fault_short", "fault_nosof", "reset_one_cycle", "reset_mid_short",
+                    "disable_mid", "enable_mid", "out_toggle_mid", "bits_8", "bits_10", "bits_reserved",
+                    "black_above_signal", "clip_none", "noise_table_max", "weights_max_cmax0", "ring_0_acts_as_2",
+                    "ring_3", "size_clamped_small", "expo_7_acts_as_4", "early_commit_tagged", "commit_sweep_tagged",
+                    "latency_narrow"],
+            "fe": ["fault_early", "fault_short", "fault_long", "fault_noeol", "fault_extra", "fault_nosof",
+                   "fault_early_line0", "early_commit", "early_commit_tagged", "tag_bad", "tag_bad_restart",
+                   "tag_lost_frame", "expo_counted_first", "expo_4_tagged", "bits_8", "bits_10", "bits_reserved",
+                   "clip_none", "clip_all", "black_above_signal", "flat_full_scale", "out_shift_max", "disable_mid",
+                   "enable_mid", "restart_enable", "reset_one_cycle", "reset_mid_short", "size_clamped_small",
+                   "size_w68_h9", "phase_1_1", "commit_sweep", "pace_random_gaps"],
+            "rd": ["make:hdr-state-unit", "read_error_mid", "read_error_last_row", "mem_stall_ar", "mem_stall_r",
+                   "mem_slow_random", "ring_3", "ring_2", "ring_0_acts_as_2", "size_w68_h9", "phase_1_1",
+                   "restart_layout", "restart_geom", "reset_flush", "reset_mid", "expo_2_counted", "size_w5324_h8",
+                   "size_clamped_small", "latency_narrow", "write_error_restart_frame", "restart_write_error"],
+            "norm": ["expo_3_counted", "expo_4_tagged", "noise_table_max", "weights_max_cmax0", "weights_zero",
+                     "clip_all", "clip_none", "flat_full_scale", "bits_8", "phase_1_1", "phase_0_1",
+                     "expo_2_counted", "out_wide", "black_above_signal"],
+            "motion": ["make:hdr-motion-unit", "expo_2_counted", "phase_1_1", "phase_0_1", "phase_1_0",
+                       "phase_random_scene", "size_w68_h9", "size_w64_h8", "size_clamped_small", "expo_4_tagged",
+                       "latency_narrow", "out_long_stalls", "mem_stall_w", "reset_flush", "pace_random_gaps"],
+            "update": ["make:hdr-update-unit", "expo_3_counted", "weights_max_cmax0", "weights_zero",
+                       "noise_table_max", "flat_full_scale", "clip_all", "out_wide", "out_shift_max", "bits_8",
+                       "expo_4_tagged", "phase_1_1"],
+            "wr": ["make:hdr-state-unit", "write_error", "write_error_last_burst", "mem_stall_aw", "mem_stall_w",
+                   "mem_stall_b", "mem_slow_random", "ring_3", "size_w68_h9", "phase_1_1",
+                   "write_error_restart_frame", "restart_write_error", "reset_flush", "reset_mid", "out_off",
+                   "size_w5324_h8", "perf_accept_lat200"],
+            "out": ["out_slow", "out_long_stalls", "out_toggle_mid", "out_off", "disable_mid", "enable_mid",
+                    "out_wide", "out_shift_max", "pace_random_gaps", "latency_narrow", "reset_mid", "reset_flush",
+                    "size_w68_h9", "expo_2_counted", "tag_bad"],
+        },
+    },
 }
 BLOCK = BLOCKS["mono"]
 
@@ -128,6 +185,8 @@ def candidate_lines(unit):
             lines = handle.read().split("\n")
         for number, text in enumerate(lines, start=1):
             if SKIP.match(text) or "assert" in text or "$" in text:
+                continue
+            if "skip" in BLOCK and BLOCK["skip"].match(text):
                 continue
             code = text.split("//")[0]
             if not any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
@@ -178,6 +237,32 @@ def shuf(items, count, seed):
     return [items[int(word)] for word in result.stdout.split()]
 
 
+def share_rows(pools, total):
+    """Split a total over the units in proportion to their candidate lines, largest remainders first.
+
+    Control rows take half the total, rounded up, spread half per unit with the odd ones going to the
+    units whose lines are most often control.
+    """
+    sizes = {unit: len(lines) for unit, lines in pools.items()}
+    whole = sum(sizes.values())
+    counts = {unit: total * size // whole for unit, size in sizes.items()}
+    order = sorted(pools, key=lambda unit: (-(total * sizes[unit] % whole), list(pools).index(unit)))
+    for unit in order[:total - sum(counts.values())]:
+        counts[unit] += 1
+
+    control_lines = {unit: sum(1 for entry in lines if entry[2] == "control") for unit, lines in pools.items()}
+    control = {unit: min(counts[unit] // 2, control_lines[unit]) for unit in pools}
+    wanted = (total + 1) // 2
+    order = sorted(pools, key=lambda unit: -control_lines[unit] / max(sizes[unit], 1))
+    while sum(control.values()) < wanted:
+        spare = [unit for unit in order if control[unit] < min(counts[unit], control_lines[unit])]
+        if not spare:
+            break
+        odd = [unit for unit in spare if counts[unit] - 2 * control[unit] > 0]
+        control[(odd or spare)[0]] += 1
+    return {unit: {"control": control[unit], "data": counts[unit] - control[unit]} for unit in pools}
+
+
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
@@ -186,9 +271,20 @@ def draw(args):
         if unit not in BLOCK["candidates"]:
             print("mutants: no unit %s in this block" % unit)
             return 1
-        lines = [entry for entry in candidate_lines(unit) if (entry[0], str(entry[1])) not in taken]
-        control = (args.count + 1) // 2 if args.control is None else args.control
-        per_kind = {"control": control, "data": args.count - control}
+    pools = {unit: [entry for entry in candidate_lines(unit) if (entry[0], str(entry[1])) not in taken]
+             for unit in args.units}
+    if args.total is not None:
+        plan = share_rows(pools, args.total)
+        for unit in args.units:
+            print("mutants: %s has %d candidate lines, drawing %d control and %d data" %
+                  (unit, len(pools[unit]), plan[unit]["control"], plan[unit]["data"]))
+    for unit in args.units:
+        lines = pools[unit]
+        if args.total is not None:
+            per_kind = plan[unit]
+        else:
+            control = (args.count + 1) // 2 if args.control is None else args.control
+            per_kind = {"control": control, "data": args.count - control}
         for kind, count in per_kind.items():
             pool = [entry for entry in lines if entry[2] == kind]
             for path, number, line_kind, text in shuf(pool, count, args.seed + next_id):
@@ -297,7 +393,8 @@ def run_baseline(names, suite, jobs):
     """Build the unmutated copy and run each test on it; only a test that passes there can kill."""
     folder = os.path.join(ROOT, BLOCK["work"], "base")
     apply_mutant(None, folder)
-    build = subprocess.run(["make", "-s", BLOCK["harness"]], cwd=folder, capture_output=True, text=True)
+    build = subprocess.run(["make", "-s", BLOCK["harness"]] + BLOCK.get("build_args", []), cwd=folder,
+                           capture_output=True, text=True)
     if build.returncode != 0:
         print("mutants: the unmutated copy does not build")
         return {}
@@ -313,7 +410,8 @@ def run_one(row, suite, search, usable):
     folder = os.path.join(ROOT, BLOCK["work"], "m%s" % row["id"])
     if not apply_mutant(row, folder):
         return row, "line-gone"
-    build = subprocess.run(["make", "-s", BLOCK["harness"]], cwd=folder, capture_output=True, text=True)
+    build = subprocess.run(["make", "-s", BLOCK["harness"]] + BLOCK.get("build_args", []), cwd=folder,
+                           capture_output=True, text=True)
     if build.returncode != 0:
         return row, "no-build"
     tests = [row["test"]] + [name for name in BLOCK["candidates"][row["unit"]] if name != row["test"]]
@@ -364,6 +462,23 @@ def copy(args):
             handle.write(body)
     print("mutants: row %s written to %s as %s.v and %s_mutant.v" % (row["id"], args.out, name, name))
     return 0
+
+
+def listing(args):
+    """Print each row with where its line now stands, changing nothing."""
+    suite = read_suite()
+    gone = 0
+    for row in read_table():
+        with open(os.path.join(ROOT, row["file"])) as handle:
+            index = find_line(handle.read().split("\n"), row)
+        where = "gone" if index is None else "%d" % (index + 1)
+        gone += index is None
+        test = row["test"]
+        if not test.startswith("make:") and test not in suite:
+            test += " (not in the suite)"
+        print("%s %s %s %s:%s now %s %s %s" % (row["id"], row["unit"], row["kind"], row["file"], row["line"],
+                                               where, row["operator"], test))
+    return 1 if gone else 0
 
 
 def read_suite():
@@ -429,7 +544,9 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw", parents=[block])
     draw_parser.add_argument("--units", nargs="+", required=True)
-    draw_parser.add_argument("--count", type=int, required=True)
+    size = draw_parser.add_mutually_exclusive_group(required=True)
+    size.add_argument("--count", type=int, help="rows per unit")
+    size.add_argument("--total", type=int, help="rows over all the units, in proportion to their candidate lines")
     draw_parser.add_argument("--control", type=int, help="control rows per unit (default: half, rounded up)")
     draw_parser.add_argument("--seed", type=int, default=1)
     run_parser = sub.add_parser("run", parents=[block])
@@ -438,11 +555,17 @@ def main():
     run_parser.add_argument("--ids", nargs="*", help="run only these rows")
     run_parser.add_argument("--search", action="store_true",
                             help="try the unit's other cases on a survivor and record the one that kills it")
+    run_parser.add_argument("--work", help="folder of the mutated copies (default: the block's own)")
+    sub.add_parser("list", parents=[block], help="print each row and where its line now stands")
     copy_parser = sub.add_parser("copy", parents=[block], help="write a row's original and mutated file for a proof")
     copy_parser.add_argument("--id", required=True)
     copy_parser.add_argument("--out", required=True)
     args = parser.parse_args()
     BLOCK = BLOCKS[args.block]
+    if getattr(args, "work", None):
+        BLOCK["work"] = args.work
+    if args.command == "list":
+        return listing(args)
     if args.command == "copy":
         return copy(args)
     if args.command == "draw":
