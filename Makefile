@@ -25,6 +25,7 @@ include dv/cpd/unit/interp.mk
 include dv/cpd/coverage.mk
 include formal/cpd.mk
 include formal/cpd_move.mk
+include formal/hdr_mutants.mk
 include dv/hdr/hdr.mk
 include dv/hdr/model/model.mk
 include dv/hdr/unit/motion.mk
@@ -49,10 +50,10 @@ cpd-test: cpd-model-check cpd-win-unit cpd-interp-unit cpd-suite cpd-random-shor
 # The HDR merge and temporal denoiser alone
 hdr-test: hdr-model-check hdr-motion-unit hdr-update-unit hdr-state-unit hdr-suite hdr-random-short
 
-# Coverage, proofs and mutants of both blocks
+# Coverage, proofs and mutants of the three blocks
 coverage: cpd-coverage
 formal: formal-cpd
-mutants: cpd-mutants
+mutants: cpd-mutants hdr-mutants
 
 # Draw nothing, run every row of the mutant table
 mutants:
