@@ -560,8 +560,8 @@ stay low until its response is taken.
    * - 0x04
      - ``VERSION``
      - RO
-     - 0x00000009
-     - 15:0 MINOR, 31:16 MAJOR (0.9)
+     - 0x00010000
+     - 15:0 MINOR, 31:16 MAJOR (release 1.0)
    * - 0x08
      - ``CTRL``
      - RW
