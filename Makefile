@@ -26,6 +26,7 @@ include dv/cpd/coverage.mk
 include formal/cpd.mk
 include formal/cpd_move.mk
 include formal/hdr_mutants.mk
+include formal/hdr.mk
 include dv/hdr/hdr.mk
 include dv/hdr/model/model.mk
 include dv/hdr/unit/motion.mk
@@ -52,7 +53,7 @@ hdr-test: hdr-model-check hdr-motion-unit hdr-update-unit hdr-state-unit hdr-sui
 
 # Coverage, proofs and mutants of the three blocks
 coverage: cpd-coverage
-formal: formal-cpd
+formal: formal-cpd formal-hdr
 mutants: cpd-mutants hdr-mutants
 
 # Draw nothing, run every row of the mutant table
