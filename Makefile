@@ -33,6 +33,7 @@ include dv/hdr/unit/motion.mk
 include dv/hdr/unit/update.mk
 include dv/hdr/unit/state.mk
 include dv/hdr/quality/quality.mk
+include dv/hdr/coverage.mk
 
 .PHONY: all lint elab test cpd-test hdr-test harness synth coverage formal mutants cpd-mutants clean
 
@@ -52,7 +53,7 @@ cpd-test: cpd-model-check cpd-win-unit cpd-interp-unit cpd-suite cpd-random-shor
 hdr-test: hdr-model-check hdr-motion-unit hdr-update-unit hdr-state-unit hdr-suite hdr-random-short
 
 # Coverage, proofs and mutants of the three blocks
-coverage: cpd-coverage
+coverage: cpd-coverage hdr-coverage
 formal: formal-cpd formal-hdr
 mutants: cpd-mutants hdr-mutants
 

@@ -137,7 +137,9 @@ Cases
    * - W = 64, 68, 5,324, 5,328 and 5,376, H = 8, 9 and 8,192, and GEOM
        values that clamp
      - ``size_*``
-   * - each of the six geometry faults, followed by clean frames
+   * - each of the six geometry faults, followed by clean frames, also a
+       short line of one beat at the start of frame, a long last line and a
+       missing ``tlast`` on a middle line
      - ``fault_*``
    * - an early start of frame with a pending COMMIT that changes the
        exposure count and the height
@@ -151,8 +153,11 @@ Cases
        below a 4 KB boundary
      - ``ring_*``
    * - disable and enable in mid-frame, the output enable written in
-       mid-frame, the output off
-     - ``disable_mid``, ``enable_mid``, ``out_toggle_mid``, ``out_off``
+       mid-frame, the output off, and 3 or 15 frames with the output off
+       that finish while an earlier frame's last beats wait in a stalled
+       output (15 fill the 16 frames that can wait for ``FRAME_DONE``)
+     - ``disable_mid``, ``enable_mid``, ``out_toggle_mid``, ``out_off``,
+       ``out_off_behind_stall``, ``out_off_fifteen_behind_stall``
    * - a read error response in mid-frame and on the frame's last row, a
        write error response, also on a frame's last burst and in a restart
        frame
@@ -170,6 +175,12 @@ Cases
        threshold, lanes at 0xFFFF
      - ``bits_*``, ``clip_*``, ``black_*``, ``out_*``, ``weights_*``,
        ``noise_*``, ``flat_*``
+   * - the merge of an estimate at C = 63 with a weight of 15, and of an
+       estimate with a weight of 0
+     - ``merge_largest_sum``, ``merge_weight_zero``
+   * - a frame's last write response and last output beat taken in one
+       cycle
+     - ``done_same_cycle``
    * - output back-pressure and input gaps
      - ``out_slow``, ``out_long_stalls``, ``pace_random_gaps``
 
@@ -200,8 +211,10 @@ scene, geometry (including values that clamp), bits, phase, black and clip
 levels, exposure count 0 to 7 in either mode with FIRST and SYNC, C_MAX,
 gains, weight and noise tables, output shift, width and enable, ring,
 base and stride, input, output and memory pacing, memory stalls, and at
-most one fault, mid-run event or error response. A draw whose estimated
-length passes the budget is drawn again. A combination that the harness
+most one fault, mid-run event or error response. An output toggle always
+turns the output off for one frame, and only suite cases give it more
+(``--out-off-frames``). A draw whose estimated length passes the budget is
+drawn again. A combination that the harness
 can't check is refused with a message, and a refusal fails the draw, so
 the generator draws none. Known failing draws can be listed by name in
 ``dv/hdr/tests/known_issues.txt``.
@@ -220,65 +233,285 @@ What is not run
   slice is dropped by the block but was already given to the model.
 * ``FRAME_COUNT`` and ``STATUS.FRAME`` do not wrap in any case.
 
+Coverage
+--------
+
+``make hdr-coverage`` builds the harness with Verilator line and user
+coverage in ``build/hdr/coverage/``, runs ``dv/hdr/tests/suite.txt`` on
+three jobs with one coverage file for each case, merges the files and runs
+``dv/coverage/report.py`` on them. The report counts the ``dpl_hdr_*``
+files of ``rtl/dpl_hdr.f`` and the shared modules that they instantiate
+(``dpl_geom_check``, ``dpl_axil_port``, ``dpl_skid``, ``dpl_fifo`` and the
+RAM wrappers). It fails when their line or branch coverage is below 90 %,
+when a cover point below is missed, when a suite case fails outside the
+known issues, or when a file it needs can't be read. Lines left out are
+listed with their reasons in ``dv/hdr/coverage/exclusions.txt``, and an
+entry that no longer matches a measured line fails the report.
+
+The report also compares the count of ``c_frame_done`` in each case's
+coverage file with the number of frames that the case's log reports as
+done, and fails on any difference, because counters read after the model
+has been freed hold stale values that look like hits.
+
+With seed 1 the whole target, build included, takes under two minutes on
+three jobs and gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Result
+     - Target
+   * - lines
+     - 521 of 521 (100 %)
+     - 90 %
+   * - branches
+     - 432 of 432 (100 %)
+     - 90 %
+   * - cover points of the table below
+     - 68 of 68
+     - every point
+   * - cover points of the unit checkers
+     - 89 of 92, and the 3 listed as unreached
+     - every point hit or listed
+
+Four exclusions leave out lines that no run can execute: the two constant
+functions of the shadow set, evaluated at elaboration only, and the two arms
+of the shared geometry checker that only the single-step start of frame of
+the other blocks selects.
+
 Cover points
 ------------
 
 The cover points are ``cover property`` statements in
-``dv/hdr/checkers/dpl_hdr_cover.sv``, bound to ``dpl_hdr_top``. They see its
-ports and ``fe_sof_take`` alone. Each point must be hit at least once, and
-the suite case named is one that reaches it.
+``dv/hdr/checkers/dpl_hdr_cover.sv``, bound to ``dpl_hdr_top``. They see the
+block's ports, ``fe_sof_take``, a few signals of the motion unit (the grid
+phase, the height, the first beat of a frame and the replay of the flush)
+and signals that the unit checkers derive as the specification states them:
+the exposure index, bad tag and restart causes from the front-end checker,
+each lane's row of the merge table from the update checker, the error codes
+recorded from the register checker, and the read FIFO's full flag and the
+write FIFO's admission limit from the memory checkers. Points that count
+several values are written out one by one, because Verilator merges the
+cover points of a generate loop into one.
+
+The units' own cover points stay in their checkers. After the report,
+``dv/hdr/coverage/unit_points.py`` reads the same merged data and fails on
+every point of ``dv/hdr/checkers`` that no case hits, unless the point is
+listed with its reason in ``dv/hdr/coverage/unreached.txt``. A listed point
+that is hit fails too, so the list stays current. Three points are
+listed: a W1C write to ``ERR`` in the cycle of an error event, which the
+harness does not aim, a second ``COMMIT`` in the cycle of a start of frame
+while one is pending, which the sweep's order of offsets never produces, and
+a frame end at the head of the output FIFO while frames with the output off
+behind an earlier frame end are still being released. The W1C write to
+``IRQ_STATUS`` in the cycle of an event is reached by chance in
+``out_off_fifteen_behind_stall``.
+
+A row of several points matches the names that add a number to it
+(``c_tag`` matches ``c_tag_0`` to ``c_tag_3``). Each point must be hit at
+least once, and the suite case named is one that reaches it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 46 24
+   :widths: 28 6 44 22
 
    * - Name
+     - Count
      - Meaning
      - Suite case
    * - ``c_sof_take``
+     - 1
      - the front end handles a start of frame
      - every case
+   * - ``c_frame_done``
+     - 1
+     - ``STATUS.FRAME`` counts a frame done
+     - every case
    * - ``c_commit_sof_same_cycle``
-     - a COMMIT write taken in the cycle in which the front end handles a
+     - 1
+     - a ``COMMIT`` write taken in the cycle in which the front end handles a
        start of frame
      - ``commit_sweep``
    * - ``c_commit_cycle_before_sof``
-     - a COMMIT write taken in the cycle before
+     - 1
+     - a ``COMMIT`` write taken in the cycle before
      - ``commit_sweep``
    * - ``c_commit_cycle_after_sof``
-     - a COMMIT write taken in the cycle after
+     - 1
+     - a ``COMMIT`` write taken in the cycle after
      - ``commit_sweep``
-   * - ``c_read_error``
-     - a read beat with SLVERR or DECERR taken
+   * - ``c_tag``
+     - 4
+     - a tagged frame with a good tag of each index 0 to 3
+     - ``expo_4_tagged``
+   * - ``c_counted``
+     - 4
+     - a counted frame of each index 0 to 3
+     - ``expo_4_counted``
+   * - ``c_counted_sync``
+     - 1
+     - a counted frame that takes ``EXPO.FIRST`` from a commit with
+       ``EXPO.SYNC``
+     - ``expo_counted_first``
+   * - ``c_bad_tag``
+     - 1
+     - a frame with a bad tag (a pass frame)
+     - ``tag_bad``
+   * - ``c_bad_tag_restart``
+     - 1
+     - a bad tag in a restart frame
+     - ``tag_bad_restart``
+   * - ``c_count``
+     - 4
+     - a frame whose exposure count acts as 1, 2, 3 and 4
+     - ``expo_1_counted`` to ``expo_4_counted``
+   * - ``c_count_zero``
+     - 1
+     - ``EXPO.COUNT`` = 0, which acts as 1
+     - ``expo_0_acts_as_1``
+   * - ``c_count_above_4``
+     - 1
+     - ``EXPO.COUNT`` of 5 to 7, which acts as 4
+     - ``expo_7_acts_as_4``
+   * - ``c_restart_reset``
+     - 1
+     - a restart frame after reset
+     - every case
+   * - ``c_restart_disable``
+     - 1
+     - a restart frame after ``CTRL.ENABLE`` was 0
+     - ``restart_enable``
+   * - ``c_restart_write_error``
+     - 1
+     - a restart frame after a write error response
+     - ``restart_write_error``
+   * - ``c_restart_commit``
+     - 1
+     - a restart frame forced by the committed set alone (a geometry or
+       layout change, or ``EXPO.RESTART``)
+     - ``restart_geom``, ``restart_layout``
+   * - ``c_phase``
+     - 4
+     - a frame in each grid phase (px, py)
+     - ``phase_0_0`` to ``phase_1_1``
+   * - ``c_half_block_last_row``
+     - 1
+     - a frame whose last row forms half blocks (H − py odd)
+     - ``phase_0_0``
+   * - ``c_flush_alone``
+     - 1
+     - the flush replays a last row whose blocks have no partner row
+     - ``phase_0_0``
+   * - ``c_flush_partner``
+     - 1
+     - the flush replays a row decided with its partner
+     - ``expo_2_counted``
+   * - ``c_merge_pad_or_pass``
+     - 1
+     - a lane on the first row of the merge table (pad, or a pass frame)
+     - ``tag_bad``, ``fault_short``
+   * - ``c_merge_clean_first``
+     - 1
+     - not clipped, no estimate
+     - ``expo_2_counted``
+   * - ``c_merge_clean_moved``
+     - 1
+     - not clipped, an estimate, moved
+     - ``expo_2_counted``
+   * - ``c_merge_clean_static``
+     - 1
+     - not clipped, an estimate, not moved
+     - ``expo_2_counted``
+   * - ``c_merge_clip_first``
+     - 1
+     - clipped, C = 0 and B = 0
+     - ``flat_full_scale``
+   * - ``c_merge_clip_bound``
+     - 1
+     - clipped, a lower bound
+     - ``flat_full_scale``
+   * - ``c_merge_clip_moved``
+     - 1
+     - clipped, an estimate, moved
+     - ``expo_2_counted``
+   * - ``c_merge_clip_static``
+     - 1
+     - clipped, an estimate, not moved
+     - ``expo_2_counted``
+   * - ``c_err_code``
+     - 9
+     - each error code 1 to 9 recorded
+     - ``fault_*``, ``read_error_mid``, ``write_error``, ``tag_bad``
+   * - ``c_read_slverr``
+     - 1
+     - a read beat with SLVERR taken
      - ``read_error_mid``
-   * - ``c_write_error``
-     - a write response with SLVERR or DECERR taken
+   * - ``c_read_decerr``
+     - 1
+     - a read beat with DECERR taken
+     - ``read_error_last_row``
+   * - ``c_write_slverr``
+     - 1
+     - a write response with SLVERR taken
+     - ``restart_write_error``
+   * - ``c_write_decerr``
+     - 1
+     - a write response with DECERR taken
      - ``write_error``
+   * - ``c_read_cut_page``
+     - 1
+     - a read burst of fewer than 16 words that ends at a 4 KB boundary
+     - ``ring_0_acts_as_2``
+   * - ``c_read_cut_row``
+     - 1
+     - a read burst of fewer than 16 words cut at a row end
+     - ``size_w68_h9``
+   * - ``c_write_cut_page``
+     - 1
+     - a write burst of fewer than 16 words that ends at a 4 KB boundary
+     - ``ring_0_acts_as_2``
+   * - ``c_write_cut_row``
+     - 1
+     - a write burst of fewer than 16 words cut at a row end
+     - ``size_w68_h9``
+   * - ``c_read_fifo_full``
+     - 1
+     - the read FIFO full
+     - ``latency_hblank``
+   * - ``c_write_fifo_high``
+     - 1
+     - the write FIFO at its admission limit, so no beat is admitted
+     - ``mem_stall_w``
    * - ``c_reads_outstanding_16``
+     - 1
      - 16 read bursts outstanding
      - ``mem_stall_r``
    * - ``c_writes_outstanding_16``
+     - 1
      - 16 write bursts outstanding
      - ``mem_stall_b``
    * - ``c_read_and_write_stalled``
+     - 1
      - a read and a write address both waiting for ready
-     - ``mem_slow_random``
+     - ``perf_accept_lat40``
    * - ``c_reset_reads_outstanding``
+     - 1
      - ``aresetn`` low with read bursts outstanding
      - ``reset_mid``
    * - ``c_reset_writes_outstanding``
+     - 1
      - ``aresetn`` low with write bursts outstanding
      - ``reset_mid``
    * - ``c_input_stall``
+     - 1
      - ``s_axis_video_tvalid`` high with ``_tready`` low
      - ``perf_accept_lat200``
    * - ``c_output_stall``
+     - 1
      - ``m_axis_video_tvalid`` high with ``_tready`` low
      - ``out_slow``
    * - ``c_irq``
+     - 1
      - ``irq`` rises
      - every case
-
-The units' own cover points (tags, grid phases, half blocks, merge rows,
-restart causes, bursts cut at 4 KB and at a row end, full FIFOs) are in
-their checkers in ``dv/hdr/checkers``.

@@ -1350,9 +1350,9 @@ void HdrBench::events() {
   const bool on_bus = source_.presenting() && !beat.filler;
   const uint32_t frame = options_.event_frame;
 
-  // Give the OUT_ENABLE toggle back one frame later
+  // Give the OUT_ENABLE toggle back in the middle of the last frame with the output off
   if (out_restore_pending_) {
-    if (on_bus && beat.frame == frame + 1 && beat.line >= beat.height / 2) {
+    if (on_bus && beat.frame == frame + options_.out_off_frames && beat.line >= beat.height / 2) {
       out_restore_pending_ = false;
       event_done_ = true;
       set_ctrl(true, true);

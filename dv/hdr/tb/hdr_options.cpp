@@ -105,6 +105,10 @@ std::string contradiction(const HdrOptions& options) {
   if (fault && options.frames < options.fault_frame + 2) return "a fault needs a clean frame after it; raise --frames";
   if (event && options.frames < options.event_frame + 2)
     return "a mid-run event needs a frame after it; raise --frames or lower --event-frame";
+  if (options.out_off_frames != 1 && options.event != HdrEvent::out_toggle)
+    return "--out-off-frames sets the length of an output toggle; give --out-toggle";
+  if (options.event == HdrEvent::out_toggle && options.frames < options.event_frame + options.out_off_frames + 1)
+    return "--out-off-frames needs every frame with the output off in the run; raise --frames";
   if (options.event == HdrEvent::early_commit && options.fault_line == 0)
     return "--early-commit writes its commit before the early start of frame; give --fault-line 1 or more";
   if (options.fault_line >= 0 && static_cast<uint32_t>(options.fault_line) >= height)
@@ -324,6 +328,8 @@ bool hdr_parse_options(int argc, char** argv, HdrOptions& options) {
       options.event = HdrEvent::commit_sweep;
       good = to_uint(value, options.sweep) && options.sweep >= 1;
     } else if (name == "--event-frame") good = to_uint(value, options.event_frame);
+    else if (name == "--out-off-frames")
+      good = to_uint(value, options.out_off_frames) && options.out_off_frames >= 1 && options.out_off_frames <= 15;
     else if (name == "--early-count") good = to_uint(value, options.early_count) && options.early_count <= 7;
     else if (name == "--early-height") good = to_uint(value, options.early_height) && options.early_height <= 0x3FFF;
     else if (name == "--reset-cycles") good = to_uint(value, options.reset_cycles) && options.reset_cycles >= 1;

@@ -96,6 +96,7 @@ struct HdrOptions {
   HdrEvent event = HdrEvent::none;
   std::string commit_kind = "gain";
   uint32_t event_frame = 1;
+  uint32_t out_off_frames = 1;
   uint32_t early_count = 0;
   uint32_t early_height = 0;
   uint32_t sweep = 12;
