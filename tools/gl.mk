@@ -21,7 +21,14 @@ CPD_GL_NETLIST = $(if $(filter command line,$(origin GL_NETLIST)),$(GL_NETLIST),
 CPD_GL_CASE ?= --scene malus --w 64 --h 8 --mode bilinear --frames 2
 CPD_GL_SUPER_CASE ?= --scene edges --w 68 --h 9 --map grbg --mode super --frames 2
 
-.PHONY: gl-test gl-harness gl-reset equiv cpd-gl-test cpd-gl-harness cpd-gl-reset cpd-equiv FORCE
+# The HDR merge and temporal denoiser's netlist, unless GL_NETLIST names another
+HDR_GL_OUT ?= $(BUILD)/hdr/gl
+HDR_GL_NETLIST = $(if $(filter command line,$(origin GL_NETLIST)),$(GL_NETLIST),$(HDR_SYN_OUT)/dpl_hdr_top.v)
+HDR_GL_CASE ?= --scene moving --w 68 --h 9 --phase 1,1 --expo-count 2 --hblank 0 --mem-accept 0.6 --mem-latency 1:40 --frames 4
+HDR_GL_SOF := dv/hdr/gl/dpl_hdr_gl_sof.sv
+
+.PHONY: gl-test gl-harness gl-reset equiv cpd-gl-test cpd-gl-harness cpd-gl-reset cpd-equiv \
+  hdr-gl-test hdr-gl-harness hdr-gl-reset hdr-equiv FORCE
 
 # Point the shared recipes at the color-polarization demosaic
 cpd-gl-test cpd-gl-harness cpd-gl-reset: GL_NETLIST = $(CPD_GL_NETLIST)
@@ -33,8 +40,18 @@ cpd-equiv: EQ_NETLIST = $(CPD_SYN_OUT)/dpl_cpd_top.v
 cpd-equiv: EQ_HINTS = $(CPD_SYN_OUT)/stages
 cpd-equiv: EQ_OUT = $(BUILD)/cpd/eq
 
+# Point them at the HDR merge and temporal denoiser
+hdr-gl-test hdr-gl-harness hdr-gl-reset: GL_NETLIST = $(HDR_GL_NETLIST)
+hdr-gl-test hdr-gl-harness hdr-gl-reset: override GL_OUT = $(HDR_GL_OUT)
+hdr-gl-test hdr-gl-harness hdr-gl-reset: GL_SYNTH = hdr-synth
+hdr-gl-reset: GL_RESET_TB = dv/hdr/gl/dpl_hdr_gl_reset_tb.sv
+hdr-equiv: EQ_TOP = dpl_hdr_top
+hdr-equiv: EQ_NETLIST = $(HDR_SYN_OUT)/dpl_hdr_top.v
+hdr-equiv: EQ_HINTS = $(HDR_SYN_OUT)/stages
+hdr-equiv: EQ_OUT = $(BUILD)/hdr/eq
+
 # Rebuild the harness whenever another netlist is named
-$(GL_OUT)/netlist.txt $(CPD_GL_OUT)/netlist.txt: FORCE
+$(GL_OUT)/netlist.txt $(CPD_GL_OUT)/netlist.txt $(HDR_GL_OUT)/netlist.txt: FORCE
 	@mkdir -p $(@D)
 	@echo '$(abspath $(GL_NETLIST))' | cmp -s - $@ || echo '$(abspath $(GL_NETLIST))' > $@
 
@@ -84,6 +101,25 @@ cpd-gl-test: $(CPD_GL_OUT)/harness/Vdpl_cpd_tb
 	$(call gl_run_case,$(GL_OUT)/harness/Vdpl_cpd_tb,$(CPD_GL_SUPER_CASE),$(GL_OUT)/test_super,dpl_cpd_tb)
 	@echo "cpd-gl-test: passed"
 
+# The HDR harness around its netlist. The cover module, which tells the
+# harness of each start of frame handled, stays out with the checkers, and
+# a small module bound to the netlist's front end reports it instead.
+hdr-gl-harness: $(HDR_GL_OUT)/harness/Vdpl_hdr_tb
+
+$(HDR_GL_OUT)/harness/Vdpl_hdr_tb: $(HDR_GL_OUT)/netlist.txt $(wildcard $(HDR_GL_NETLIST)) $(GL_CELLS) $(HDR_GL_SOF) \
+    dv/hdr/dpl_hdr_tb.sv $(wildcard dv/hdr/tb/*.cpp dv/hdr/tb/*.h dv/hdr/model/*.cpp dv/hdr/model/*.h) \
+    dv/cpd/tb/cpd_source.cpp dv/cpd/tb/cpd_source.h dv/cpd/tb/cpd_options.h dv/tb/tb_random.h \
+    sw/dpl_hdr_regs.h syn/models.f $(shell cat syn/models.f)
+	$(GL_NEED_NETLIST)
+	@echo "hdr-gl-test: building the harness around $(GL_NETLIST)"
+	$(SIM_VERILATE) $(HDR_VERILATE_FLAGS) --timescale 1ns/1ps +incdir+rtl -Mdir $(GL_OUT)/harness \
+	  -f $(GL_CELLS) $(GL_NETLIST) $(HDR_GL_SOF) dv/hdr/dpl_hdr_tb.sv $(HDR_TB_SOURCES) $(HDR_MODEL_FILES) \
+	  -o Vdpl_hdr_tb > $(GL_OUT)/harness.log 2>&1 || { tail -30 $(GL_OUT)/harness.log; exit 1; }
+
+hdr-gl-test: $(HDR_GL_OUT)/harness/Vdpl_hdr_tb
+	$(call gl_run_case,$(GL_OUT)/harness/Vdpl_hdr_tb,$(HDR_GL_CASE),$(GL_OUT)/test,dpl_hdr_tb)
+	@echo "hdr-gl-test: passed"
+
 # Four-state simulation from unknown state with the kit's cell models
 define gl_reset_run
 	$(GL_NEED_NETLIST)
@@ -101,6 +137,9 @@ gl-reset: $(GL_OUT)/netlist.txt
 cpd-gl-reset: $(CPD_GL_OUT)/netlist.txt
 	$(gl_reset_run)
 
+hdr-gl-reset: $(HDR_GL_OUT)/netlist.txt
+	$(gl_reset_run)
+
 # Whole-design proof of a synthesized or routed netlist against the RTL
-equiv cpd-equiv:
+equiv cpd-equiv hdr-equiv:
 	sh tools/eqcheck.sh $(EQ_NETLIST) "$(EQ_HINTS)" $(EQ_OUT) $(EQ_BUDGET) $(EQ_TOP)

@@ -24,7 +24,7 @@ PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile \
   -o $(PNR_RESULTS)/1_2_yosys.v \
   -o $(PNR_RESULTS)/1_2_yosys.sdc
 
-.PHONY: pnr pnr-flow pnr-report cpd-pnr cpd-pnr-report
+.PHONY: pnr pnr-flow pnr-report cpd-pnr cpd-pnr-report hdr-pnr hdr-pnr-report
 
 # Run the steps in order, also under make -j
 pnr:
@@ -57,3 +57,14 @@ cpd-pnr:
 
 cpd-pnr-report:
 	$(MAKE) --no-print-directory pnr-report $(CPD_PNR_VARS)
+
+# The HDR merge and temporal denoiser, from the netlist of make hdr-synth
+HDR_PNR_DESIGN ?= dpl_hdr_top
+HDR_PNR_VARS = PNR_DESIGN=$(HDR_PNR_DESIGN) PNR_SYNTH=hdr-synth \
+  PNR_NETLIST=$(HDR_SYN_OUT)/dpl_hdr_top.v PNR_OUT=$(BUILD)/hdr/pnr/$(HDR_PNR_DESIGN)
+
+hdr-pnr:
+	$(MAKE) --no-print-directory pnr $(HDR_PNR_VARS)
+
+hdr-pnr-report:
+	$(MAKE) --no-print-directory pnr-report $(HDR_PNR_VARS)
