@@ -113,3 +113,75 @@ The block is laid out whole with its 73 memory macros (63 single-port
 8 minutes on 4 cores. What was not run is the same as for the mono block
 (see "What the layout covers"). The netlist tests run on the synthesized
 netlist unless you name the routed one with ``GL_NETLIST``.
+
+HDR merge and temporal denoiser
+-------------------------------
+
+The HDR merge and temporal denoiser (``dpl_hdr_top``) must pass the same
+release checks as the other two blocks, with its own targets. Run them in
+this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - What it checks
+   * - ``make hdr-pnr``
+     - synthesizes the block with ``make hdr-synth``, places and routes it
+       whole in ``build/hdr/pnr/dpl_hdr_top``, and reads the flow's reports
+       with the criteria of ``make pnr``.
+   * - ``make hdr-equiv``
+     - proves the synthesized netlist equal to the RTL of ``dpl_hdr_top``,
+       from one cycle of reset, with the memory macros compared at their
+       pins.
+   * - ``make hdr-equiv EQ_NETLIST=build/hdr/pnr/dpl_hdr_top/results/asap7/dpl_hdr_top/base/6_final.v``
+     - proves the routed netlist equal to the RTL.
+   * - ``make hdr-gl-reset``
+     - starts the synthesized netlist from unknown state in four-state
+       simulation. ``s_axis_video_tready``, ``s_axil_awready``,
+       ``s_axil_wready``, ``s_axil_arready``, ``m_axi_rready`` and
+       ``m_axi_bready`` must be low in reset and high in the first cycle
+       after it. ``m_axis_video_tvalid``, ``m_axi_arvalid``,
+       ``m_axi_awvalid``, ``m_axi_wvalid``, ``s_axil_bvalid``,
+       ``s_axil_rvalid`` and ``irq`` must be low from the first edge and stay
+       low while the block is idle. Every control output must stay known
+       after reset. ``ID`` is read in the first cycle after reset, and then
+       every register of the register table must read its reset value
+       (``STATUS`` reads 0x31). Four unmapped addresses and one address
+       that is not word-aligned must read 0 with ``OKAY``.
+   * - ``make hdr-gl-test``
+     - runs one case on the synthesized netlist with the C++ testbench and
+       the reference model: a moving scene of 68 × 9 pixels with the grid
+       phase at (1, 1), two counted exposures, no horizontal blanking and
+       memory accepting on a random 60 % of cycles with 1 to 40 cycles of
+       latency, over four frames. Every output beat and every state word
+       written is compared.
+
+The block uses the constraints (``syn/dpl_top.sdc``), layout settings
+(``syn/pnr/config.mk``) and hooks of the other two blocks unchanged, because
+its ports have the same clock, reset and half-cycle interface budgets. None
+of these files was changed for it, so the layouts of the other blocks are
+not affected.
+
+Synthesis gives 48,886 cells, which is past the 40,000 cells above which a
+block may be laid out at a reduced size or unit by unit. The block is still
+laid out whole, with its 113 memory macros (99 single-port 128 × 64 macros
+in the motion unit's row buffers, 8 register-file 128 × 64 macros in the
+read unit and 6 register-file 64 × 64 macros in the write and output units),
+because the flow completes in 4 to 9 minutes on 4 cores. The whole block
+met every criterion in each run, so no unit was laid out alone.
+
+Hold repair adds about 31,800 buffers: 109 in the floorplan, 13,570 after
+the clock tree, where the flow's own cap stops it, 16,790 in the hook before
+global routing and 1,296 after global routing. The worst hold path at the
+fast corner runs from the output FIFO to a ``m_axis_video_tdata`` bit.
+
+The testbench learns of each start of frame that the front end handles from
+the cover module, which is left out of the netlist build with the other
+checkers. The netlist build binds ``dv/hdr/gl/dpl_hdr_gl_sof.sv`` to the
+front end (``dpl_hdr_fe``) instead, which works because synthesis keeps each
+unit's module and port names. The routed netlist is flat, so
+``make hdr-gl-test`` runs on the synthesized netlist only.
+``make hdr-gl-reset`` needs no such report and also passes on the routed
+netlist (``GL_NETLIST=``). What was not run is otherwise the same as for the
+mono block (see "What the layout covers").
