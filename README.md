@@ -630,6 +630,11 @@ hang in the specified range of operation.
 - Color-polarization demosaic: Verilator counts 311 line and 248 branch
   points in the block, one per block of statements, so its 100 % is a
   coarse measure. The unit testbenches are not merged into the figures.
+- The color-polarization demosaic's synthesis, layout and netlist figures
+  were measured before its geometry checker and AXI4-Lite port moved into
+  shared modules. `make cpd-move-equiv` proves the RTL before and after the
+  move equal, but the demosaic's release flow has not been run again on the
+  moved files.
 - The two companion blocks share the geometry checker and the AXI4-Lite
   port (`rtl/dpl_geom_check.v`, `rtl/dpl_axil_port.v`), but these and the
   demosaic's line buffer still repeat the mono block's logic, and the
