@@ -631,10 +631,17 @@ hang in the specified range of operation.
   points in the block, one per block of statements, so its 100 % is a
   coarse measure. The unit testbenches are not merged into the figures.
 - The color-polarization demosaic's synthesis, layout and netlist figures
-  were measured before its geometry checker and AXI4-Lite port moved into
-  shared modules. `make cpd-move-equiv` proves the RTL before and after the
-  move equal, but the demosaic's release flow has not been run again on the
-  moved files.
+  in its section were measured before its geometry checker and AXI4-Lite
+  port moved into shared modules, which `make cpd-move-equiv` proves left
+  the RTL unchanged. A layout of the moved RTL (`make cpd-pnr`, 62,310
+  cells in synthesis) meets every check except hold at the fast corner:
+  -9.2 ps at 82 output ports (`m_axis_stokes_tdata`, from the output FIFO)
+  with the shared hold margin of 45 ps, and, at the second attempt with a
+  margin of 60 ps, -2.5 ps at one output port, with setup +42.1 ps at WC.
+  The cause is the one port clock latency for both corners below, which
+  leaves the output ports' hold at the fast corner with almost no room.
+  The moved RTL's synthesized netlist is proved equal to the RTL (`make
+  cpd-equiv`) and passes `make cpd-gl-reset` and `make cpd-gl-test`.
 - The two companion blocks share the geometry checker and the AXI4-Lite
   port (`rtl/dpl_geom_check.v`, `rtl/dpl_axil_port.v`), but these and the
   demosaic's line buffer still repeat the mono block's logic, and the
