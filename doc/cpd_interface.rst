@@ -107,6 +107,11 @@ in that cycle sees the reset values. ``aresetn`` is the reset of all three
 interfaces, so the consumer of ``m_axis_stokes`` must be reset together
 with the block. A beat that was on the output when the reset came is gone.
 
+Drive ``aresetn`` from a reset synchronizer flop on the block's clock tree,
+placed beside the block. The block is timed for ``aresetn`` arriving 20 ps
+to 100 ps after the clock edge at its registers, because it gates the port
+readies directly.
+
 After reset the block is disabled. While ``CTRL.ENABLE`` is 0 the front end
 accepts every input beat and drops it, so the source never stalls, and no
 geometry error is recorded. When ``CTRL.ENABLE`` is set, the front end
@@ -170,8 +175,10 @@ enabled:
 Codes 1 to 5 are recorded once per occurrence. Code 5 is recorded on the
 first dropped beat after a frame, and code 6 once per wait, on the beat
 whose ``tlast`` completes the H-th dropped line (H of the last frame). The
-frame is complete at its last line's W/4-th beat, so the excess of a long
-last line records code 2, or code 3 alone if a start of frame ends it. A line that needs both
+frame is complete at its last line's W/4-th beat. The excess of a long last
+line records code 2 alone (code 3 alone if a start of frame ends it), and
+the H lines of ``NO_SOF`` are counted after the ``tlast`` that ends it. A
+line that needs both
 the W/4-th beat rule and a start of frame records codes 3 and 4. Each
 recorded code sets its bit in ``ERR`` and the ``GEOM_ERR`` interrupt bit.
 The first code recorded since ``ERR`` was last all zero is kept in

@@ -126,6 +126,11 @@ the block, because bursts in flight are forgotten. The state buffers in
 memory keep their contents, but the first frame after reset is a restart
 frame and reads none of them.
 
+Drive ``aresetn`` from a reset synchronizer flop on the block's clock tree,
+placed beside the block. The block is timed for ``aresetn`` arriving 20 ps
+to 100 ps after the clock edge at its registers, because it gates the port
+readies directly.
+
 After reset the block is disabled. While ``CTRL.ENABLE`` is 0 the front end
 accepts every input beat and drops it, so the source never stalls, and no
 geometry error is recorded. When ``CTRL.ENABLE`` is set, the front end waits
@@ -186,8 +191,9 @@ The geometry checker makes the input exactly W×H while the block is enabled:
 Codes 1 to 5 are recorded once per occurrence. Code 5 is recorded on the
 first dropped beat after a frame, and code 6 once per wait, on the beat whose
 ``tlast`` completes the H-th dropped line (H of the last frame). The frame is
-complete at its last line's W/4-th beat, so the excess of a long last line
-records code 2, or code 3 alone if a start of frame ends it. A line that
+complete at its last line's W/4-th beat. The excess of a long last line
+records code 2 alone (code 3 alone if a start of frame ends it), and the H
+lines of ``NO_SOF`` are counted after the ``tlast`` that ends it. A line that
 needs both the W/4-th beat rule and a start of frame records codes 3 and 4.
 Codes 3 and 4 of an early start of frame are recorded in the cycle in which
 the front end first sees that beat and starts the padding.
@@ -729,7 +735,8 @@ Requests that meet
      - the frame takes the start-of-frame beat as its first beat and is then completed with pad
        beats
    * - ``CTRL.ENABLE`` set and a start-of-frame beat at the head of the slice
-     - the write acts from the next cycle, so the beat is handled no earlier than the next cycle
+     - the write acts from the next cycle, so the beat is dropped and the block waits for the
+       next start of frame
    * - ``CTRL.OUT_ENABLE`` written in the middle of a frame
      - the frame keeps the output enable that it took; the next frame handled takes the new one
    * - read error response on a frame's last row

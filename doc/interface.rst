@@ -97,6 +97,11 @@ interconnect port behind ``m_axi`` must be reset together with the block.
 To stop the block cleanly before a reset, clear ``CTRL.ENABLE`` and wait
 for ``STATUS.IDLE``.
 
+Drive ``aresetn`` from a reset synchronizer flop on the block's clock tree,
+placed beside the block. The block is timed for ``aresetn`` arriving 20 ps
+to 100 ps after the clock edge at its registers, because it gates the port
+readies directly.
+
 After reset the block is disabled and every plane is off. While
 ``CTRL.ENABLE`` is 0 the front end accepts every input beat and drops it,
 so the source never stalls, and no geometry error is recorded. When
@@ -155,13 +160,17 @@ exactly W×H while the block is enabled:
      - dropped, up to the next start of frame
 
 Codes 1 to 5 are recorded once per occurrence. Code 5 is recorded on the
-first dropped beat after a frame, and code 6 once per wait. A line that
+first dropped beat after a frame, and code 6 once per wait. The frame is
+complete at its last line's W/4-th beat. The excess of a long last line
+records code 2 alone (code 3 alone if a start of frame ends it), and the H
+lines of ``NO_SOF`` are counted after the ``tlast`` that ends it. A line that
 needs both the W/4-th beat rule and a start of frame records codes 3 and 4.
 Each recorded code sets its bit in ``ERR`` and the ``GEOM_ERR`` interrupt bit.
 The first code recorded since ``ERR`` was last all zero is kept in
 ``ERR_FIRST`` with the frame number of the frame open at that time (or of
-the last frame started, between frames). Codes recorded in one cycle are
-taken in increasing order.
+the last frame started, between frames). For ``DMA_RESP`` it is the number
+of the aborted frame, as in ``DMA_ERR_FRAME``. Codes recorded in one cycle
+are taken in increasing order.
 
 Padded pixels are zero and carry the pad flag. A ``tuser`` beat that starts a
 frame also starts its first line. Lines whose ``tlast`` comes on the W/4-th
@@ -180,8 +189,9 @@ Hr = H − y0 rows, at the top left of the output.
 
 Pad pixels from the crop and from the geometry checker are treated alike.
 Every pad pixel leaves the pipeline invalid: s0, s1 and s2 are 0, DoLP is 0,
-AoLP carries the invalid code, RGB is 0 with the pad flag set, and it is
-left out of the statistics.
+AoLP carries the invalid code, RGB is 0 with the pad flag alone set,
+because a pad pixel is never below the floor, and it is left out of the
+statistics.
 
 The orientation layout in ``FORMAT.LAYOUT`` is given in sensor coordinates.
 Output pixel (x, y) has the orientation
@@ -692,8 +702,9 @@ Write bursts
   the burst is ready, which bounds latency at any input pace.
 
 An ``OKAY`` or ``EXOKAY`` response is success. A ``SLVERR`` or ``DECERR``
-response aborts the frame the burst belongs to. The bursts of that frame
-whose AW has not been sent are dropped, the rest of its data is discarded,
+response aborts the frame the burst belongs to. An AW of that frame can
+still be offered up to two cycles after the error response. The bursts
+whose AW has not been offered by then are dropped, the rest of its data is discarded,
 the bursts already started are completed, ``ERR.DMA_RESP``, the
 ``DMA_ERR`` interrupt bit and ``DMA_ERR_FRAME`` record it, and the next frame
 starts normally. A frame is done when all its data has reached the DMA and
@@ -782,7 +793,9 @@ Table windows are write-only and read as 0.
   4w``. Word w holds coefficient 2w in bits 15:0 and 2w + 1 in bits 31:16.
   Coefficient c = 4r + i is row r (s0, s1, s2) and column i (I0, I45, I90,
   I135) of the knot's matrix, in signed Q2.14. Words 0 to 4 are staged, and
-  writing word 5 stores the whole knot.
+  writing word 5 stores the whole knot. One staging register serves every
+  knot, so word 5 stores the words 0 to 4 written last, whatever knot they
+  addressed.
 * Tone table: entry i at ``TONE_WIN + 4i``, in bits 7:0.
 
 To load a table:
@@ -897,8 +910,11 @@ Registers
 Addresses are byte offsets. Reserved bits read 0 and ignore writes.
 Reads of unmapped addresses return 0 and writes to them are ignored. Every
 response is ``OKAY``, except ``SLVERR`` for a table write that is dropped
-because its bank is busy (see "Tables"). Byte strobes are honored on RW
-registers.
+because its bank is busy (see "Tables"). Byte strobes are honored on every
+register. A write changes only the bytes whose strobe is set, so
+``COMMIT.GO``, ``STS_RELEASE`` and the W1C bits act only with the strobe of
+their byte. A table window write stores its whole word whatever its
+strobes.
 
 .. list-table::
    :header-rows: 1
@@ -959,7 +975,7 @@ registers.
      - ``FRAME_COUNT``
      - RO
      - 0
-     - frames accepted since reset
+     - frames accepted since reset, modulo 2\ :sup:`32`
    * - 0x028
      - ``SAT_COUNT``
      - RO
@@ -1232,7 +1248,8 @@ is accepted to the W beat that carries the last of its results in any
 enabled plane. It is at most three line periods plus 256 cycles in bilinear
 and superpixel modes, and four line periods plus 256 cycles in edge mode,
 where a line period is the number of cycles between the starts of two input
-lines.
+lines, at a steady input pace in which every line takes the same number of
+cycles.
 
 At W = 64 a line makes three short bursts in 16 cycles, and 16 outstanding
 bursts cover a 200-cycle response latency only at about 42 % of the full
