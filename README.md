@@ -20,6 +20,11 @@ This is release 1.1 (`VERSION` reads 0x00010001). The specification is
 [doc/interface.rst](doc/interface.rst). The register header for software is
 [sw/dpl_regs.h](sw/dpl_regs.h).
 
+Drive `aresetn` of each block from a reset synchronizer flop on the
+block's clock tree, placed beside the block: the block gates its port
+readies with it directly, and "Reset and enable" in each specification
+gives the arrival time that its layout is timed for.
+
 The repository also holds two companion blocks, each usable alone and
 described in its own section below: the color-polarization demosaic
 `dpl_cpd_top` and the HDR merge and temporal denoiser `dpl_hdr_top`.
@@ -124,9 +129,11 @@ default seed. The targets are those of the requirements.
 | --- | --- | --- | --- |
 | input accepted, s0 + DoLP8 + AoLP8, memory accepting 60 %, one 5,328 × 64 frame, responses of 1 to 40 cycles | ≥ 99 % | 100.00 % in bilinear, edge and superpixel (`throughput_*`) | `make test` |
 | the same with every response at 200 cycles, and spread over 150 to 250 cycles | ≥ 99 % | 100.00 % in all three modes (`throughput_resp200_*`, `throughput_resp150_250_*`) | `make test` |
-| latency, bilinear and superpixel, full and 75 % pace, full and half resolution | ≤ 3 line periods + 256 cycles | at most 2.93 line periods + 256 (`latency_bilinear_100` at W = 5,328) | `make test` |
-| latency, edge mode | ≤ 4 line periods + 256 cycles | 3.65 line periods + 256 (`latency_edge_100`) | `make test` |
-| latency, five planes at half resolution | ≤ 3 line periods + 256 cycles | 2.70 line periods + 256 (`latency_five_planes_half`) | `make test` |
+| latency, bilinear, W = 5,328, full pace (8 idle cycles between lines) | ≤ 3 line periods + 256 cycles | 2.93 line periods + 256 (`latency_bilinear_100`) | `make test` |
+| latency, bilinear, W = 1,024, 75 % pace | ≤ 3 line periods + 256 cycles | 2.81 line periods + 256 (`latency_bilinear_75`) | `make test` |
+| latency, superpixel, W = 1,024, full and 75 % pace, full and half resolution | ≤ 3 line periods + 256 cycles | 2.61 to 2.80 line periods + 256 (`latency_super_*`) | `make test` |
+| latency, edge mode, W = 1,024, full pace | ≤ 4 line periods + 256 cycles | 3.65 line periods + 256 (`latency_edge_100`) | `make test` |
+| latency, five planes at half resolution, W = 1,024, full pace | ≤ 3 line periods + 256 cycles | 2.70 line periods + 256 (`latency_five_planes_half`) | `make test` |
 | worst DoLP16 error inside the accuracy bounds, 8, 10 and 12 bits | ≤ 32 codes (2⁻¹¹) | 4.80, 5.00 and 4.88 codes; 7.23 over every s0 mantissa | `make pol-study` |
 | worst AoLP16 error inside the accuracy bounds, 8, 10 and 12 bits | ≤ 0.05° | 0.0034°, 0.0036° and 0.0036° | `make pol-study` |
 | polarization RTL against the study's fixed-point model | bit-exact | bit-exact on 200,000 vectors a seed | `make pol-unit` |
@@ -296,7 +303,7 @@ build/cpd/obj/Vdpl_cpd_tb --scene malus --w 5328 --h 64 --bits 12 --mode bilinea
 | input accepted, output always ready, 5,328 × 64 | ≥ 99 % | 100.00 % in bilinear and superpixel (`perf_bilinear_ready`, `perf_super_ready`) | `make cpd-test` |
 | input accepted, superpixel, output ready on a random 60 % | ≥ 99 % | 100.00 % (`perf_super_ready60`) | `make cpd-test` |
 | input accepted from the first output beat, bilinear, output ready on a random 60 % | ≥ 59 % | 60.06 % (`perf_bilinear_ready60`) | `make cpd-test` |
-| latency, output always ready | ≤ 3 line periods + 128 cycles | 3 line periods + 17 (bilinear) and + 20 (superpixel), also with 300 and 400 cycles of horizontal blanking (`perf_*_ready`, `latency_*_hblank`) | `make cpd-test` |
+| latency, output always ready | ≤ 3 line periods + 128 cycles | 3 line periods + 17 (bilinear) and + 20 (superpixel) at W = 5,328 with lines back to back, also with 300 and 400 cycles of horizontal blanking (`perf_*_ready`, `latency_*_hblank`) | `make cpd-test` |
 | model against the NumPy and SciPy recomputation | exact | exact on 200 small frames | `make cpd-test` |
 | RTL line and branch coverage | ≥ 90 % | 100 % of 311 line and 248 branch points, no exclusions | `make cpd-coverage` |
 | test plan cover points | all hit | 46 of 46 | `make cpd-coverage` |
@@ -442,7 +449,7 @@ build/hdr/obj/Vdpl_hdr_tb --scene moving --w 5328 --h 64 --expo-count 3 --tagged
 | --- | --- | --- | --- |
 | input accepted, 5,328 × 64, memory accepting and answering on a random 60 %, responses of 1 to 40 cycles | ≥ 99 % | 100.00 % in the restart frame, 99.96 % in steady frames (`perf_accept_lat40`); tagged, four exposures: 100.00 % and 99.97 % (`perf_accept_tagged`) | `make hdr-test` |
 | the same with every response at 200 cycles | ≥ 99 % | 100.00 % in the restart frame, 99.75 % in steady frames (`perf_accept_lat200`) | `make hdr-test` |
-| latency, output always ready | ≤ 2 line periods + 256 cycles | 1 line period + 59 cycles at W = 5,328 (`latency_wide`), 1 line period + 48 with 300 cycles of horizontal blanking (`latency_hblank`) | `make hdr-test` |
+| latency, output always ready | ≤ 2 line periods + 256 cycles | 1 line period + 59 cycles at W = 5,328 with lines back to back (`latency_wide`), 1 line period + 48 at W = 2,048 with 300 cycles of horizontal blanking (`latency_hblank`) | `make hdr-test` |
 | model against the NumPy recomputation of merge and motion | exact | exact on 60 ten-frame sequences | `make hdr-test` |
 | static scenes, worst converged error | ≤ 1.0 σ of the best exposure below its clip | 0.52 σ (gains 1, 8), 0.55 σ (gains 1, 4, 16) | `make hdr-quality` |
 | noise reduction after 32 frames against the filter's theory | ratio within 1 ± 0.074 | dark 2.89× (theory 2.91×) and bright 3.99× (4.00×) with two exposures, 2.67× (2.69×) and 3.16× (3.16×) with three | `make hdr-quality` |
@@ -539,6 +546,9 @@ hang in the specified range of operation.
   43.9° against 2.5° for bilinear, it clamps DoLP on up to 297 pixels of a
   128 × 128 frame against 5, and on a smooth ramp its s0 error is 3.72 LSB
   against 1.37 (`make dms-quality`).
+- The latency of edge mode and of five planes at half resolution is
+  measured at W = 1,024 only (`latency_edge_100`,
+  `latency_five_planes_half`). No case measures it at W = 5,328.
 - Input acceptance at W = 5,328 falls once write responses take more than
   about 300 cycles: 88.0 % at 350 cycles and 84.2 % with responses spread
   over 200 to 400 cycles (`throughput_resp350_edge`,
