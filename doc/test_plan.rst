@@ -105,6 +105,13 @@ stands for every case that starts with it.
        four cycles and read by the next frame
      - ``meet_table_write_at_sof``
      - 
+   * - A table write decided, and ``STATUS`` sampled, from three cycles
+       before to three after the last frame on the bank leaving the
+       pipeline: ``SLVERR`` and ``ERR.TABLE_BUSY`` up to and in the leave
+       cycle, ``OKAY`` after it, with the bank's contents read by the frame
+       after next, and the busy bits set up to and in the leave cycle
+     - ``meet_table_write_at_leave_*``, ``meet_status_read_at_leave``
+     - 
    * - Tile statistics and bank release
      - ``stats_*``
      - ``dpl_sts_tb.cpp``
@@ -132,6 +139,16 @@ also checks each row's rule directly (``STATUS``, ``IRQ_STATUS``,
 ``FRAME_COUNT``, the write response and the read data). A case fails unless the offsets −1, 0
 and +1 each occur. The last frame of a case runs with nothing placed. The
 probe outputs stay undriven in a netlist build, which runs no such case.
+
+The ``*-leave`` values of ``--meet`` place the access around the cycle in
+which the last frame on a bank leaves the pipeline instead. After the
+frame's start of frame is accepted, the harness selects the other bank of
+the table and writes ``COMMIT``, so that the frame's own bank is writable
+and busy until the frame leaves. A second probe reports the leave, the
+cycle in which the statistics unit retires the frame, and the harness
+learns its distance from the frame's last input beat to aim the next
+frame's access. With nothing learned yet, the first frame's access lands
+well before the leave.
 
 Random configurations
 ---------------------
@@ -403,6 +420,17 @@ there are several), and each must be hit.
      - 1
      - a frame's statistics are discarded because a bank is still published
      - ``sts_overrun``
+   * - ``c_table_write_at_leave``
+     - 1
+     - a storing table write is decided, against a busy bank, in the cycle in
+       which the last frame on that bank leaves the pipeline
+     - ``u_reg.u_axil.defer_reg``, ``u_reg.u_table.*_req_reg``,
+       ``u_reg.table_busy``, ``sts_frame_done``
+   * - ``c_status_read_at_leave``
+     - 1
+     - ``STATUS`` sampled in the cycle in which a frame leaves the pipeline
+       with a busy bit set
+     - ``s_axil_ar*``, ``u_reg.table_busy``, ``sts_frame_done``
 
 Formal proofs
 -------------

@@ -54,7 +54,8 @@ module dpl_tb (
     // Driven by the cover module's probe, and left undriven in a netlist build without checkers
     output wire                          probe_sof_accept,
     output wire                          probe_sof_handled,
-    output wire                          probe_reg_write
+    output wire                          probe_reg_write,
+    output wire                          probe_frame_leave
 );
 
   dpl_top u_dut (

@@ -72,7 +72,11 @@ module dpl_cover (
     input wire                               reg_wr_reject,
     input wire                               reg_pending,
     input wire [                3:0]         reg_irq_set,
-    input wire                               reg_table_waiting
+    input wire                               reg_table_waiting,
+    input wire                               sts_frame_done,
+    input wire                               reg_write_held,
+    input wire [                2:0]         reg_table_request,
+    input wire [                2:0]         reg_table_busy
 );
 
   localparam LANES = `DPL_LANES;
@@ -277,6 +281,24 @@ module dpl_cover (
   c_sts_release : cover property (sts_release);
   c_sts_overrun : cover property ($rose(sts_overrun));
 
+  // Requests against the last frame on a bank leaving the pipeline
+  // A frame leaves in the cycle the statistics unit retires it, and its bank is free from the next cycle.
+  wire table_decided = reg_write_held && !fe_sof_accept;
+  logic leave_decided;
+  logic [2:0] leave_request;
+  always_ff @(posedge aclk) begin
+    if (!aresetn) begin
+      leave_decided <= 1'b0;
+      leave_request <= 3'b000;
+    end else begin
+      leave_decided <= table_decided && sts_frame_done && |(reg_table_request & reg_table_busy);
+      leave_request <= reg_table_request;
+    end
+  end
+  c_table_write_at_leave : cover property (leave_decided && !(|(leave_request & reg_table_busy)));
+  c_status_read_at_leave : cover property (read_sample && read_address == `DPL_REG_STATUS && sts_frame_done
+                                           && |reg_table_busy);
+
 endmodule
 
 bind dpl_top dpl_cover u_cover (
@@ -287,7 +309,10 @@ bind dpl_top dpl_cover u_cover (
     .reg_wr_reject    (u_reg.wr_reject),
     .reg_pending      (u_reg.pending),
     .reg_irq_set      (u_reg.irq_set),
-    .reg_table_waiting(u_reg.u_table.requested)
+    .reg_table_waiting(u_reg.u_table.requested),
+    .reg_write_held   (u_reg.u_axil.defer_reg),
+    .reg_table_request({u_reg.u_table.tone_req_reg, u_reg.u_table.cal_req_reg, u_reg.u_table.dpc_req_reg}),
+    .reg_table_busy   (u_reg.table_busy)
 );
 
 // Hand the start of frame and the register write cycle to the testbench top
@@ -313,4 +338,19 @@ bind dpl_tb dpl_probe u_probe (
     .probe_sof_accept (probe_sof_accept),
     .probe_sof_handled(probe_sof_handled),
     .probe_reg_write  (probe_reg_write)
+);
+
+// Hand the cycle in which a frame leaves the pipeline to the testbench top
+module dpl_probe_leave (
+    input  wire frame_leave,
+    output wire probe_frame_leave
+);
+
+  assign probe_frame_leave = frame_leave;
+
+endmodule
+
+bind dpl_tb dpl_probe_leave u_probe_leave (
+    .frame_leave      (u_dut.sts_frame_done),
+    .probe_frame_leave(probe_frame_leave)
 );

@@ -193,6 +193,7 @@ void Bench::tick() {
   probe_sof_ = top.probe_sof_accept;
   probe_sof_handled_ = top.probe_sof_handled;
   probe_write_ = top.probe_reg_write;
+  probe_leave_ = top.probe_frame_leave;
 
   if (!reset_n_) {
     if (reset_cycles_++ > 0 && (top.s_axis_video_tready || top.s_axil_awready || top.s_axil_wready || top.s_axil_arready ||
@@ -1821,6 +1822,7 @@ void Bench::meet_follow(uint64_t now) {
   if (!options_.meet.empty() && probe_sof_ && !probe_sof_handled_)
     fail("the front end accepted a start of frame in a cycle in which it took no start-of-frame beat");
   if (probe_sof_handled_) sof_accept_cycle_ = now;
+  if (probe_leave_) leave_cycle_ = now;
   if (placed_.active) {
     if (placed_.acts == now && !probe_write_)
       fail("the write to 0x%05x did not act in the cycle after its transfers", placed_.address);
@@ -1921,6 +1923,10 @@ void Bench::meet_frame(uint32_t frame) {
   // Start each experiment with the pipeline empty
   wait_idle("before an access placed beside a start of frame");
   if (top_->irq) handle_irq();
+  if (leave_sweep()) {
+    meet_leave(frame);
+    return;
+  }
   if (options_.meet == "commit") {
     if (model_.pending()) {
       note("frame %u takes the commit left pending", frame);

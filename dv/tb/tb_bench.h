@@ -159,6 +159,15 @@ class Bench {
   void meet_access();
   void meet_report();
 
+  // Requests that meet a frame leaving the pipeline
+  bool leave_sweep() const;
+  void leave_load_other_bank();
+  void leave_wait_input();
+  int64_t leave_place(bool is_read, uint32_t address, uint32_t data, int offset);
+  void meet_leave(uint32_t frame);
+  void leave_table_write(uint32_t frame, uint32_t busy);
+  void leave_status_read(uint32_t frame, uint32_t busy);
+
   // Frame checks
   void check_frame(const DplFrameOut& frame);
   void check_truth(const DplFrameOut& frame, uint32_t format, uint32_t x, uint32_t y, uint32_t observed);
@@ -265,6 +274,11 @@ class Bench {
   uint32_t meet_index_ = 0;
   uint32_t meet_next_ = 1;
   std::map<int64_t, uint32_t> meet_offsets_;
+
+  // Requests that meet a frame leaving
+  bool probe_leave_ = false;
+  uint64_t leave_cycle_ = 0;
+  int64_t leave_delay_ = 0;
 
   // Results
   uint64_t failures_ = 0;

@@ -68,10 +68,12 @@ std::string contradiction(const Options& options, const std::vector<std::string>
   }
   if (options.busy_write && options.reload_table.empty()) return "--busy-write needs --reload-after-commit";
   if (!options.meet.empty()) {
-    static const char* const kKinds[] = {"commit", "bank", "enable", "clear", "status", "table", "access"};
+    static const char* const kKinds[] = {"commit", "bank", "enable", "clear", "status", "table", "access",
+                                         "tone-leave", "cal-leave", "defect-leave", "status-leave"};
     const bool rgb = std::find(options.planes.begin(), options.planes.end(), DPL_FMT_RGB) != options.planes.end();
     if (std::find(std::begin(kKinds), std::end(kKinds), options.meet) == std::end(kKinds))
-      return "--meet takes commit, bank, enable, clear, status, table or access";
+      return "--meet takes commit, bank, enable, clear, status, table, access, tone-leave, cal-leave, defect-leave "
+             "or status-leave";
     if (events > 0 || !options.reload_table.empty() || options.reset_sweep > 0) return "--meet runs alone";
     if (options.meet != "access" && options.frames < 8)
       return "--meet sweeps its request over the frames; give --frames 8 or more";
@@ -81,6 +83,15 @@ std::string contradiction(const Options& options, const std::vector<std::string>
     if ((options.meet == "bank" || options.meet == "table") && !rgb)
       return "--meet bank and --meet table use the tone table; give an rgb plane";
     if (options.expect_accept >= 0.0 || options.expect_latency_lines >= 0.0) return "--meet measures no target";
+    if (options.meet == "tone-leave" && !rgb) return "--meet tone-leave writes the tone table; give an rgb plane";
+    if (options.meet == "cal-leave" && options.cal_knots_x == 0) return "--meet cal-leave writes the grid; give --cal";
+    if (options.meet == "defect-leave" && (options.defects == 0 || options.dpc_dynamic))
+      return "--meet defect-leave lists a defect that only the list corrects; give --defects and --dpc static";
+    if (options.meet == "defect-leave" && options.scene != "gratings" && options.scene != "random")
+      return "--meet defect-leave leaves a defect uncorrected, which the check against the true Stokes values "
+             "can't follow; give --scene gratings or random";
+    if (options.meet == "status-leave" && (rgb || options.cal_knots_x > 0 || options.defects > 0))
+      return "--meet status-leave moves every table's bank; give no rgb plane, no --cal and no --defects";
   }
   if (options.load_pending && options.reload_table.empty()) return "--load-pending needs --reload-after-commit";
   if (options.load_pending && options.busy_write) return "--load-pending writes no busy bank; give it without --busy-write";

@@ -55,7 +55,9 @@ struct Options {
   bool disable_mid = false;
   bool commit_last_line = false;
   bool write_no_commit = false;
-  std::string meet;  // request placed against a start of frame: commit, bank, enable, clear, status, table or access
+  // Request placed against a start of frame (commit, bank, enable, clear, status, table or access) or against a
+  // frame leaving (tone-leave, cal-leave, defect-leave or status-leave)
+  std::string meet;
   uint32_t reset_cycles = 0;
   bool reset_mid = false;
   int reset_drain = -1;
