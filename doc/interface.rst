@@ -1159,9 +1159,7 @@ write's response if that comes later. A table write is decided, and a
 read samples its register, in the cycles that "Tables" states. The event
 that sets ``COMMIT_TAKEN`` is the cycle in which the front end accepts the
 start of frame. The last column
-names the case of ``dv/tests/suite.txt`` that runs the row. Where it says
-the cycle is not placed, the case runs both requests close together but no
-case puts them into one cycle on purpose.
+names the case of ``dv/tests/suite.txt`` that runs the row.
 
 .. list-table::
    :header-rows: 1
@@ -1201,7 +1199,7 @@ case puts them into one cycle on purpose.
    * - table write and the last frame that uses its bank leaving in its
        decision cycle
      - the write sees the bank busy and is dropped with ``SLVERR``
-     - none
+     - ``meet_table_write_at_leave_*``
    * - table write and a ``COMMIT`` or bank field write
      - the writes are applied one at a time in the order of their
        transfers, so the table write is decided after the writes before it
@@ -1214,7 +1212,7 @@ case puts them into one cycle on purpose.
      - ``meet_status_read_at_sof``
    * - ``STATUS`` read and a frame leaving in its sampling cycle
      - the read shows the busy bit of that frame's bank still set
-     - ``reload_after_commit_*`` (the cycle is not placed)
+     - ``meet_status_read_at_leave``
    * - W1C write to ``IRQ_STATUS``, ``ERR`` or ``STATUS.STS_OVERRUN`` and the event that sets the bit
      - the bit stays set
      - ``meet_irq_clear_at_sof`` (``COMMIT_TAKEN`` only)
