@@ -146,6 +146,23 @@ module dpl_cpd_reg (
   wire [ERR_W-1:0] err_clear =
       err_write ? wr_data[`DPL_CPD_REG_ERR_ALL_MSB:`DPL_CPD_REG_ERR_ALL_LSB] : {ERR_W{1'b0}};
 
+  // Delay the clears of ERR and GEOM_ERR by one cycle. The front end registers
+  // each geometry code, so a code arrives here one cycle after its event, and
+  // the delayed clear meets it in the order of the event's own cycle. Reads and
+  // irq see these bits with the late update applied.
+  reg [ERR_W-1:0] err_clear_reg;
+  reg geom_clear_reg;
+
+  always @(posedge aclk) begin
+    if (!aresetn) begin
+      err_clear_reg  <= {ERR_W{1'b0}};
+      geom_clear_reg <= 1'b0;
+    end else begin
+      err_clear_reg  <= err_clear;
+      geom_clear_reg <= irq_clear[`DPL_CPD_REG_IRQ_GEOM_ERR_BIT];
+    end
+  end
+
   // Control
   always @(posedge aclk) begin
     if (!aresetn) begin
@@ -178,12 +195,20 @@ module dpl_cpd_reg (
 
   // Interrupts. An event in the cycle of its clear keeps the bit set.
   reg [IRQ_W-1:0] irq_set;
+  reg [IRQ_W-1:0] irq_clear_now;
+  reg [IRQ_W-1:0] irq_status_now;
 
   always @(*) begin
     irq_set = {IRQ_W{1'b0}};
     irq_set[`DPL_CPD_REG_IRQ_FRAME_DONE_BIT] = frame_done;
-    irq_set[`DPL_CPD_REG_IRQ_GEOM_ERR_BIT] = |fe_err;
     irq_set[`DPL_CPD_REG_IRQ_COMMIT_TAKEN_BIT] = commit_taken;
+
+    // Apply the late geometry code and clear to GEOM_ERR
+    irq_clear_now = irq_clear;
+    irq_clear_now[`DPL_CPD_REG_IRQ_GEOM_ERR_BIT] = 1'b0;
+    irq_status_now = irq_status_reg;
+    irq_status_now[`DPL_CPD_REG_IRQ_GEOM_ERR_BIT] =
+        (irq_status_reg[`DPL_CPD_REG_IRQ_GEOM_ERR_BIT] && !geom_clear_reg) || (|fe_err);
   end
 
   always @(posedge aclk) begin
@@ -191,15 +216,18 @@ module dpl_cpd_reg (
       irq_status_reg <= {IRQ_W{1'b0}};
       irq            <= 1'b0;
     end else begin
-      irq_status_reg <= (irq_status_reg & ~irq_clear) | irq_set;
-      irq            <= |(irq_status_reg & irq_enable_reg);
+      irq_status_reg <= (irq_status_now & ~irq_clear_now) | irq_set;
+      irq            <= |(irq_status_now & irq_enable_reg);
     end
   end
 
-  // Errors. The front end reports a code one cycle after its event, so the
-  // frame count already includes a frame that the event started, and one less
-  // than the count names the frame open at the event.
-  wire [ERR_W-1:0] err_left = err_reg & ~err_clear;
+  // Errors. A code becomes the first error when ERR is empty after the clear
+  // of the event's cycle. The frame count then already includes a frame that
+  // the event started, so one less than the count names the frame open at the
+  // event.
+  wire [ERR_W-1:0] err_left = err_reg & ~err_clear_reg;
+  wire [ERR_W-1:0] err_now = err_left | fe_err;
+  wire err_first_take = (|fe_err) && !(|err_left);
   reg [CODE_W-1:0] err_lowest;
   integer code;
 
@@ -212,17 +240,19 @@ module dpl_cpd_reg (
     end
   end
 
+  wire [CODE_W-1:0] err_first_code_now = err_first_take ? err_lowest : err_first_code_reg;
+  wire [COUNT_W-1:0] err_first_frame_now =
+      err_first_take ? frame_count_reg - 1'b1 : err_first_frame_reg;
+
   always @(posedge aclk) begin
     if (!aresetn) begin
       err_reg             <= {ERR_W{1'b0}};
       err_first_code_reg  <= {CODE_W{1'b0}};
       err_first_frame_reg <= {COUNT_W{1'b0}};
     end else begin
-      err_reg <= err_left | fe_err;
-      if ((|fe_err) && !(|err_left)) begin
-        err_first_code_reg  <= err_lowest;
-        err_first_frame_reg <= frame_count_reg - 1'b1;
-      end
+      err_reg             <= err_now;
+      err_first_code_reg  <= err_first_code_now;
+      err_first_frame_reg <= err_first_frame_now;
     end
   end
 
@@ -238,14 +268,14 @@ module dpl_cpd_reg (
         rd_data[`DPL_CPD_REG_STATUS_PENDING_BIT] = pending;
         rd_data[`DPL_CPD_REG_STATUS_FRAME_MSB:`DPL_CPD_REG_STATUS_FRAME_LSB] = frames_done_reg;
       end
-      `DPL_CPD_REG_IRQ_STATUS: rd_data[IRQ_W-1:0] = irq_status_reg;
+      `DPL_CPD_REG_IRQ_STATUS: rd_data[IRQ_W-1:0] = irq_status_now;
       `DPL_CPD_REG_IRQ_ENABLE: rd_data[IRQ_W-1:0] = irq_enable_reg;
-      `DPL_CPD_REG_ERR: rd_data[`DPL_CPD_REG_ERR_ALL_MSB:`DPL_CPD_REG_ERR_ALL_LSB] = err_reg;
+      `DPL_CPD_REG_ERR: rd_data[`DPL_CPD_REG_ERR_ALL_MSB:`DPL_CPD_REG_ERR_ALL_LSB] = err_now;
       `DPL_CPD_REG_ERR_FIRST: begin
         rd_data[`DPL_CPD_REG_ERR_FIRST_CODE_MSB:`DPL_CPD_REG_ERR_FIRST_CODE_LSB] =
-            err_first_code_reg;
+            err_first_code_now;
         rd_data[`DPL_CPD_REG_ERR_FIRST_FRAME_MSB:`DPL_CPD_REG_ERR_FIRST_FRAME_LSB] =
-            err_first_frame_reg;
+            err_first_frame_now;
       end
       `DPL_CPD_REG_FRAME_COUNT: begin
         rd_data[`DPL_CPD_REG_FRAME_COUNT_MSB:`DPL_CPD_REG_FRAME_COUNT_LSB] = frame_count_reg;

@@ -72,6 +72,26 @@ module dpl_cpd_reg_checker (
       (low_byte && wr_addr == `DPL_CPD_REG_IRQ_STATUS) ? wr_data[IRQ_W-1:0] : '0;
   wire [ERR_W-1:0] err_clear = (low_byte && wr_addr == `DPL_CPD_REG_ERR) ? wr_data[6:1] : '0;
   wire [IRQ_W-1:0] irq_event = {fe_sof_take && pending, |fe_err, frame_done};
+
+  // A geometry code reaches the block one cycle after its event, so ERR and
+  // GEOM_ERR take their clears one cycle late to meet it
+  logic [ERR_W-1:0] err_clear_late;
+  logic geom_clear_late;
+
+  always_ff @(posedge aclk) begin
+    if (!aresetn) begin
+      err_clear_late  <= '0;
+      geom_clear_late <= 1'b0;
+    end else begin
+      err_clear_late  <= err_clear;
+      geom_clear_late <= irq_clear[1];
+    end
+  end
+
+  wire [IRQ_W-1:0] irq_clear_due = {irq_clear[2], geom_clear_late, irq_clear[0]};
+  wire [IRQ_W-1:0] irq_status_seen = {
+    irq_status[2], (irq_status[1] && !geom_clear_late) || (|fe_err), irq_status[0]
+  };
   wire [ACTIVE_W-1:0] active = {
     act_width, act_height, act_bits, act_mode, act_map, act_black, act_gain
   };
@@ -226,11 +246,11 @@ module dpl_cpd_reg_checker (
     else $error("%m: interrupt bit %0d not set by its event", bit_index);
 
     a_irq_kept :
-    assert property (irq_status[bit_index] && !irq_clear[bit_index] |=> irq_status[bit_index])
+    assert property (irq_status[bit_index] && !irq_clear_due[bit_index] |=> irq_status[bit_index])
     else $error("%m: interrupt bit %0d lost", bit_index);
 
     a_irq_cleared :
-    assert property (!irq_event[bit_index] && (irq_clear[bit_index] || !irq_status[bit_index])
+    assert property (!irq_event[bit_index] && (irq_clear_due[bit_index] || !irq_status[bit_index])
         |=> !irq_status[bit_index])
     else $error("%m: interrupt bit %0d set without event", bit_index);
   end
@@ -241,26 +261,26 @@ module dpl_cpd_reg_checker (
     else $error("%m: error code %0d not recorded", code);
 
     a_err_kept :
-    assert property (err[code] && !err_clear[code-1] |=> err[code])
+    assert property (err[code] && !err_clear_late[code-1] |=> err[code])
     else $error("%m: error code %0d lost", code);
 
     a_err_cleared :
-    assert property (!fe_err[code-1] && (err_clear[code-1] || !err[code]) |=> !err[code])
+    assert property (!fe_err[code-1] && (err_clear_late[code-1] || !err[code]) |=> !err[code])
     else $error("%m: error code %0d set without event", code);
   end
 
   a_err_first :
-  assert property (fe_err != '0 && (err & ~err_clear) == '0 |=> err_first_code == lowest_code(
+  assert property (fe_err != '0 && (err & ~err_clear_late) == '0 |=> err_first_code == lowest_code(
       $past(fe_err)
   ))
   else $error("%m: first error not recorded");
 
   a_err_first_kept :
-  assert property ((err & ~err_clear) != '0 |=> $stable(err_first_code))
+  assert property ((err & ~err_clear_late) != '0 |=> $stable(err_first_code))
   else $error("%m: first error replaced");
 
   a_irq_level :
-  assert property (irq == $past(|(irq_status & irq_enable)))
+  assert property (irq == $past(|(irq_status_seen & irq_enable)))
   else $error("%m: irq does not follow the enabled status");
 
 endmodule
