@@ -233,8 +233,13 @@ file list (`rtl/dpl_cpd.f`), specification
 and it shares only the primitives (`dpl_fifo`, `dpl_skid`, the RAM
 wrappers and `rtl/dpl_defs.vh`) with the mono block. Its geometry checker
 and AXI4-Lite port are shared modules (`rtl/dpl_geom_check.v`,
-`rtl/dpl_axil_port.v`) that the HDR block uses too. `VERSION` reads
-0x00010000.
+`rtl/dpl_axil_port.v`) that the HDR block uses too. This is its release
+1.1 (`VERSION` reads 0x00010001). It differs from 1.0 in one fault mended:
+a W1C write to `ERR` or to `IRQ_STATUS.GEOM_ERR` in the cycle after the
+front end handles a beat that records a geometry code now clears the bit,
+and `ERR_FIRST` takes a new code only when `ERR` is empty after the clear
+of the code's own cycle, as the specification's "Requests that meet"
+states (`meet_err_clear_at_event`).
 
 You can repeat the proof that moving the geometry checker and the AXI4-Lite
 port into shared modules left the demosaic unchanged with `make
@@ -305,7 +310,7 @@ build/cpd/obj/Vdpl_cpd_tb --scene malus --w 5328 --h 64 --bits 12 --mode bilinea
 | input accepted from the first output beat, bilinear, output ready on a random 60 % | ≥ 59 % | 60.06 % (`perf_bilinear_ready60`) | `make cpd-test` |
 | latency, output always ready | ≤ 3 line periods + 128 cycles | 3 line periods + 17 (bilinear) and + 20 (superpixel) at W = 5,328 with lines back to back, also with 300 and 400 cycles of horizontal blanking (`perf_*_ready`, `latency_*_hblank`) | `make cpd-test` |
 | model against the NumPy and SciPy recomputation | exact | exact on 200 small frames | `make cpd-test` |
-| RTL line and branch coverage | ≥ 90 % | 100 % of 311 line and 248 branch points, no exclusions | `make cpd-coverage` |
+| RTL line and branch coverage | ≥ 90 % | 100 % of 315 line points and 98.8 % of 258 branch points (the three missed are in the shared geometry checker), no exclusions | `make cpd-coverage` |
 | test plan cover points | all hit | 46 of 46 | `make cpd-coverage` |
 | mutants killed or waived | 30 of 30, at most 2 waived | 24 killed, 5 proved equivalent, 1 waived (row 20) | `make cpd-mutants` |
 
@@ -319,25 +324,27 @@ cycles only.
 ### Synthesis and layout
 
 Synthesis for ASAP7 at the slow corner (`make cpd-synth`, 1,876 ps clock)
-gives 62,745 cells, 12,658 of them registers, and 32,694 µm², macros
-included. Its layout estimate meets the clock with 3 ps to spare, on the
+gives 66,291 cells, 12,665 of them registers, and 32,899 µm², macros
+included. Its layout estimate meets the clock with 8 ps to spare, on the
 path from the white-balance gain register into the Stokes products.
 
 | Unit | Cells | Area (µm²) |
 | --- | --- | --- |
-| `dpl_cpd_reg` | 2,133 | 278 |
-| `dpl_cpd_fe` | 1,523 | 201 |
-| `dpl_cpd_win` | 11,547 | 23,426 |
-| `dpl_cpd_interp` | 17,620 | 2,278 |
-| `dpl_cpd_stokes` | 22,837 | 3,104 |
-| `dpl_cpd_out` | 6,994 | 3,402 |
+| `dpl_cpd_reg` | 2,174 | 282 |
+| `dpl_cpd_fe` | 1,534 | 202 |
+| `dpl_cpd_win` | 12,245 | 23,444 |
+| `dpl_cpd_interp` | 17,646 | 2,279 |
+| `dpl_cpd_stokes` | 25,223 | 3,271 |
+| `dpl_cpd_out` | 7,359 | 3,415 |
 
 The line buffers map to 63 single-port 256 × 32 macros and the output FIFO
 to 10 register-file 64 × 64 macros.
 
 `make cpd-pnr` lays out the whole block from the same layout settings
 (`syn/pnr/config.mk`) and constraints (`syn/dpl_top.sdc`) as the mono
-block, at 1,876 ps, in about 8 minutes on 4 cores.
+block, at 1,876 ps, in about 8 minutes on 4 cores. The table below is of
+release 1.0 before its geometry checker and AXI4-Lite port moved into
+shared modules. Release 1.1 has not been laid out (see the known issues).
 
 | Result | Target | Measured (`make cpd-pnr`) |
 | --- | --- | --- |
@@ -356,9 +363,9 @@ FIFO to a `tdata` port. Hold repair adds about 25,500 buffers, most of them
 at the line-buffer macros' data pins and the 576 output bits, because the
 one port clock latency is about 100 ps later than the fast corner's tree.
 
-The equivalence checker proves the synthesized and the routed netlists
-equal to the RTL (`make cpd-equiv`, about a minute each), the synthesized
-netlist leaves reset from unknown state with every control output known
+For release 1.1 the equivalence checker proves the synthesized netlist
+equal to the RTL (`make cpd-equiv`, 20 s; the routed netlist of 1.0 was
+proved alike), the synthesized netlist leaves reset from unknown state with every control output known
 and reads every register's reset value (`make cpd-gl-reset`), and it passes
 a bilinear 64 × 8 and a superpixel 68 × 9 case over two frames against the
 reference model (`make cpd-gl-test`).
@@ -613,12 +620,6 @@ hang in the specified range of operation.
   `--meet` or the `kept` defect pattern.
 - Reserved `FORMAT.LAYOUT` values (not a permutation) keep the geometry and
   the writes, but the plane values are undefined.
-- Color-polarization demosaic: a W1C write to `ERR` or to the `GEOM_ERR`
-  interrupt bit that acts one cycle after the front end handles the beat
-  that records a code leaves the bit set, and `ERR_FIRST` takes that code,
-  because the register block takes the code a cycle late. The
-  specification counts the code from the front end's cycle
-  (`meet_err_clear_at_event`, a listed known issue of the suite).
 - Color-polarization demosaic: `FRAME_COUNT` never wraps in a case. The
   smallest frame takes about 143 cycles, so 65,536 frames take about 9.4
   million cycles, about 13 minutes in the simulator, beyond the suite's
@@ -640,18 +641,17 @@ hang in the specified range of operation.
 - Color-polarization demosaic: Verilator counts 311 line and 248 branch
   points in the block, one per block of statements, so its 100 % is a
   coarse measure. The unit testbenches are not merged into the figures.
-- The color-polarization demosaic's synthesis, layout and netlist figures
-  in its section were measured before its geometry checker and AXI4-Lite
-  port moved into shared modules, which `make cpd-move-equiv` proves left
-  the RTL unchanged. A layout of the moved RTL (`make cpd-pnr`, 62,310
-  cells in synthesis) meets every check except hold at the fast corner:
-  -9.2 ps at 82 output ports (`m_axis_stokes_tdata`, from the output FIFO)
-  with the shared hold margin of 45 ps, and, at the second attempt with a
-  margin of 60 ps, -2.5 ps at one output port, with setup +42.1 ps at WC.
-  The cause is the one port clock latency for both corners below, which
-  leaves the output ports' hold at the fast corner with almost no room.
-  The moved RTL's synthesized netlist is proved equal to the RTL (`make
-  cpd-equiv`) and passes `make cpd-gl-reset` and `make cpd-gl-test`.
+- The color-polarization demosaic's layout figures in its section are of
+  release 1.0, measured before its geometry checker and AXI4-Lite port
+  moved into shared modules (`make cpd-move-equiv` proves that move left
+  the RTL unchanged). Release 1.1 has not been laid out. A layout of the
+  moved 1.0 RTL (`make cpd-pnr`, 62,310 cells in synthesis) met every check
+  except hold at the fast corner: -9.2 ps at 82 output ports
+  (`m_axis_stokes_tdata`, from the output FIFO) with the shared hold margin
+  of 45 ps, and, at the second attempt with a margin of 60 ps, -2.5 ps at
+  one output port, with setup +42.1 ps at WC. The cause is the one port
+  clock latency for both corners below, which leaves the output ports' hold
+  at the fast corner with almost no room.
 - The two companion blocks share the geometry checker and the AXI4-Lite
   port (`rtl/dpl_geom_check.v`, `rtl/dpl_axil_port.v`), but these and the
   demosaic's line buffer still repeat the mono block's logic, and the
