@@ -20,6 +20,8 @@ const uint32_t kRespSlverr = 2;
 // A table write is answered by the fourth cycle after its address and data are both taken
 const uint64_t kTableAnswerCycles = 4;
 const uint32_t kMaxReports = 12;
+// Longest STATUS poll of wait_idle, its ticks and the read
+const uint64_t kIdlePollCycles = 64;
 const double kPi = 3.14159265358979323846;
 
 uint32_t pixel_bytes(uint32_t format) {
@@ -1017,6 +1019,17 @@ void Bench::wait_idle(const char* why) {
     if (top_->irq) handle_irq();
     uint32_t status = read(DPL_STATUS);
     if (status & DPL_STATUS_IDLE) break;
+
+    // End the wait before the watchdog of the next poll, so that the failure shows STATUS
+    const uint64_t quiet = cycle_ - last_progress_;
+    if (quiet + kIdlePollCycles > options_.watchdog) {
+      char text[200];
+      std::snprintf(text, sizeof(text),
+                    "STATUS 0x%08x: IDLE still 0 %llu cycles after the last video or memory transfer, with %u "
+                    "bursts outstanding and frame %u done",
+                    status, static_cast<unsigned long long>(quiet), memory_.outstanding(), last_done_);
+      throw BenchAbort{text};
+    }
   }
 }
 

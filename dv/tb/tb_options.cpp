@@ -118,9 +118,17 @@ std::string contradiction(const Options& options, const std::vector<std::string>
     return "--fault-beats does not apply to --fault extra or nosof";
   if (options.fault_beats > 0 && options.fault == Fault::short_line && options.fault_beats >= options.width / 4)
     return "--fault short needs --fault-beats below W/4";
-  if (options.fault_beats > 0 && (options.fault == Fault::long_line || options.fault == Fault::no_eol) &&
-      options.fault_beats <= options.width / 4)
-    return "--fault long or noeol needs --fault-beats above W/4";
+  if (options.fault_beats > 0 && options.fault == Fault::long_line && options.fault_beats <= options.width / 4)
+    return "--fault long needs --fault-beats above W/4";
+  if (options.fault_beats > 0 && options.fault == Fault::no_eol && options.fault_beats < options.width / 4)
+    return "--fault noeol needs --fault-beats of W/4 or more";
+  if (options.fault_last && options.fault != Fault::short_line && options.fault != Fault::long_line &&
+      options.fault != Fault::no_eol)
+    return "--fault-last needs --fault short, long or noeol, which bend one line";
+  if (options.fault_last && options.fault == Fault::no_eol &&
+      options.fault_line != static_cast<int>(options.height) - 1)
+    return "--fault-last with --fault noeol needs --fault-line on the last line, because the source ends the frame "
+           "there and nothing would complete it";
   if (options.defects == 0 && (has("--defect-list") || has("--defect-count") || has("--dpc") || has("--dpc-thresh")))
     return "--defect-list, --defect-count, --dpc and --dpc-thresh are programmed only with --defects";
   if (options.expect_latency_lines >= 0.0 &&
@@ -176,6 +184,7 @@ bool parse_options(int argc, char** argv, Options& options) {
     if (name == "--stats") { options.stats = true; continue; }
     if (name == "--busy-write") { options.busy_write = true; continue; }
     if (name == "--load-pending") { options.load_pending = true; continue; }
+    if (name == "--fault-last") { options.fault_last = true; continue; }
 
     if (i + 1 >= argc) {
       std::fprintf(stderr, "dpl_tb: option %s needs a value\n", name.c_str());
@@ -366,7 +375,7 @@ bool parse_options(int argc, char** argv, Options& options) {
   const uint32_t asked = options.frames;
   if ((options.reset_mid || options.disable_mid || options.write_no_commit) && options.frames < 2) options.frames = 2;
   if (options.fault == Fault::no_sof && options.frames < 3) options.frames = 3;
-  if (options.fault != Fault::none && options.frames < 2) options.frames = 2;
+  if (options.fault != Fault::none && !options.fault_last && options.frames < 2) options.frames = 2;
   if (options.frames != asked)
     options.notes.push_back("runs " + std::to_string(options.frames) + " frames, because the event needs a frame after it");
   options.refusal = contradiction(options, given);

@@ -72,6 +72,7 @@ struct Options {
   int dms_ratio = -1;
   int fault_line = -1;
   uint32_t fault_beats = 0;
+  bool fault_last = false;  // the fault goes in the last frame, and no input follows it
   std::string reload_table;
   bool busy_write = false;
   bool load_pending = false;

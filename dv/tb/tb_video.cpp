@@ -12,7 +12,7 @@ void VideoSource::build_frame(uint32_t index) {
   const uint32_t width = options_.width;
   const uint32_t height = options_.height;
   const uint32_t beats = width / 4;
-  const uint32_t fault_frame = options_.fault == Fault::no_sof ? 1 : 0;
+  const uint32_t fault_frame = options_.fault_last ? options_.frames - 1 : options_.fault == Fault::no_sof ? 1 : 0;
   const bool faulty = options_.fault != Fault::none && index == fault_frame;
   const uint32_t lines = faulty && options_.fault == Fault::extra_lines ? height + 2 : height;
   const uint32_t fault_row = options_.fault_line >= 0 ? static_cast<uint32_t>(options_.fault_line) : height / 2;
