@@ -29,6 +29,11 @@ stands for every case that starts with it.
    * - Geometry checker, each error code followed by clean frames
      - ``geom_*``
      - 
+   * - ``STATUS.IDLE`` with no further input after a frame whose last line
+       has W/4 beats or more and no ``tlast``, failing when the poll finds
+       no transfer on either port for 4,000 cycles
+     - ``idle_last_line_no_eol_*``
+     - 
    * - ROI crop and effective layout
      - ``roi_layout_*``, ``min_frame_origin``, ``max_width``, ``max_height``,
        ``tiny_real_*``, ``random_mix_*``
@@ -40,6 +45,10 @@ stands for every case that starts with it.
      - ``uniform_*``, ``odd_beats_*``, ``edge_ratio_*``, ``tiny_real_*``,
        ``random_*``, ``half_change``
      - ``dpl_dms_tb.cpp``
+   * - ``FORMAT.HALF`` set in bilinear and edge modes, where it is ignored,
+       with a calibration grid or an ROI origin and the statistics read
+     - ``half_ignored_*``
+     - 
    * - Calibration grid, including a first pixel beyond the first cell or the
        last knot
      - ``cal_grid*``, ``cal_roi_*``
@@ -154,15 +163,15 @@ Random configurations
 ---------------------
 
 ``make random N=200 RSEED=1`` draws N configurations of the harness from
-the seed RSEED and runs them on JOBS parallel jobs. A draw covers the whole
-option space of the harness: scene, frame size, bit width, layout,
-demosaic mode, planes, memory acceptance and response latency, ROI, black
-level, floor, noise, defects, calibration grid, statistics and input pace,
-with at most one mid-run event (a geometry fault, an error response, a
-commit in the last line, a shadow write without commit, a reset or a
-disable). Each configuration is kept short by an estimate of its cycles.
-The run prints every failing command line, and it fails on any failure or
-refusal.
+the seed RSEED and runs them on JOBS parallel jobs. A draw covers the
+whole option space of the harness: scene, frame size, bit width, layout,
+demosaic mode, ``FORMAT.HALF`` (in every mode), planes, memory acceptance
+and response latency, ROI, black level, floor, noise, defects, calibration
+grid, statistics and input pace, with at most one mid-run event (a
+geometry fault, an error response, a commit in the last line, a shadow
+write without commit, a reset or a disable). Each configuration is kept
+short by an estimate of its cycles. The run prints every failing command
+line, and it fails on any failure or refusal.
 
 The harness refuses a contradictory command line (for example an error
 response aimed at a frame that is never sent) with exit code 3, and it

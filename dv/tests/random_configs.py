@@ -52,7 +52,7 @@ def min_bursts(width, height, planes, half):
     return per_line * hout
 
 
-def draw(rng, mode):
+def draw(rng, mode, side):
     """Return the option list of one configuration and its estimated cycles."""
     c = {}
     c["scene"] = rng.choice(SCENES)
@@ -65,6 +65,9 @@ def draw(rng, mode):
     dms = rng.choice(["bilinear", "edge", "super"])
     c["dms"] = dms
     half = dms == "super" and rng.random() < 0.5
+    # Set HALF in the other modes too, where it must be ignored; the side stream keeps each seed's
+    # earlier draws as they were
+    ignored_half = dms != "super" and side.random() < 0.3
     planes = [] if rng.random() < 0.04 else [rng.choice(FORMATS) for _ in range(rng.randint(1, 5))]
     if planes:
         c["planes"] = ",".join(planes)
@@ -146,7 +149,7 @@ def draw(rng, mode):
         if rng.random() < 0.3:
             c["reset-cycles"] = rng.randint(1, 8)
     c["frames"] = frames
-    if half:
+    if half or ignored_half:
         flags.append("--half")
     if stats:
         flags.append("--stats")
@@ -167,9 +170,10 @@ def draw(rng, mode):
 
 def draw_all(count, seed, mode):
     rng = random.Random(seed)
+    side = random.Random(seed + 0x5EED)
     configs = []
     while len(configs) < count:
-        words, cycles = draw(rng, mode)
+        words, cycles = draw(rng, mode, side)
         if cycles <= BUDGET[mode]:
             configs.append(words)
     return configs
