@@ -106,7 +106,9 @@ void Memory::drive(MemOutputs& out, uint64_t cycle) {
   out.wready = random_.chance(accept_);
 
   // Hold a response until it is taken
-  if (!b_presenting_ && !answering_.empty() && answering_.front().respond_cycle <= cycle) b_presenting_ = true;
+  if (!b_presenting_ && !answering_.empty() && answering_.front().respond_cycle <= cycle &&
+      !(hold_response && hold_response(answering_.front())))
+    b_presenting_ = true;
   out.bvalid = b_presenting_;
   out.bresp = b_presenting_ ? answering_.front().resp : 0;
 }

@@ -78,9 +78,16 @@ class Memory {
   std::function<void()> on_error_taken;
 
   // Answer with SLVERR (even burst numbers) or DECERR the given burst of a slot, counted since the slot last finished
-  void arm_error(int slot, uint32_t burst) { error_slot_ = slot; error_burst_ = burst; }
+  void arm_error(int slot, uint32_t burst) {
+    error_slot_ = slot;
+    error_burst_ = burst;
+    error_sent_ = false;
+  }
   void slot_finished(int slot);
   bool error_sent() const { return error_sent_; }
+
+  // Keep back the response at the head of the queue, and every one behind it, while this returns true
+  std::function<bool(const Burst&)> hold_response;
 
   uint32_t outstanding() const { return outstanding_; }
   uint32_t max_outstanding() const { return max_outstanding_; }

@@ -4,7 +4,9 @@
 
 VideoSource::VideoSource(const Options& options, const Scene& scene)
     : options_(options), scene_(scene), random_(options.seed * 6364136223846793005ull + 11),
-      frames_(options.frames) {}
+      frames_(options.frames), fault_(options.fault),
+      fault_frame_(options.fault_last ? options.frames - 1 : options.fault == Fault::no_sof ? 1 : 0),
+      fault_line_(options.fault_line) {}
 
 void VideoSource::build_frame(uint32_t index) {
   std::vector<uint16_t> raw;
@@ -12,10 +14,9 @@ void VideoSource::build_frame(uint32_t index) {
   const uint32_t width = options_.width;
   const uint32_t height = options_.height;
   const uint32_t beats = width / 4;
-  const uint32_t fault_frame = options_.fault_last ? options_.frames - 1 : options_.fault == Fault::no_sof ? 1 : 0;
-  const bool faulty = options_.fault != Fault::none && index == fault_frame;
-  const uint32_t lines = faulty && options_.fault == Fault::extra_lines ? height + 2 : height;
-  const uint32_t fault_row = options_.fault_line >= 0 ? static_cast<uint32_t>(options_.fault_line) : height / 2;
+  const bool faulty = fault_ != Fault::none && index == fault_frame_;
+  const uint32_t lines = faulty && fault_ == Fault::extra_lines ? height + 2 : height;
+  const uint32_t fault_row = fault_line_ >= 0 ? static_cast<uint32_t>(fault_line_) : height / 2;
 
   for (uint32_t y = 0; y < lines; ++y) {
     uint32_t count = beats;
@@ -24,14 +25,14 @@ void VideoSource::build_frame(uint32_t index) {
 
     // Bend the chosen line of the faulty frame, the middle one unless set
     if (faulty && y == fault_row) {
-      switch (options_.fault) {
+      switch (fault_) {
         case Fault::short_line: count = beats - 3; break;
         case Fault::long_line: count = beats + 3; break;
         case Fault::no_eol: count = beats + 2; eol = false; last = true; break;
         case Fault::early_sof: count = beats / 2; eol = false; last = true; break;
         default: break;
       }
-      if (options_.fault_beats > 0 && options_.fault != Fault::extra_lines && options_.fault != Fault::no_sof)
+      if (options_.fault_beats > 0 && fault_ != Fault::extra_lines && fault_ != Fault::no_sof)
         count = options_.fault_beats;
     }
 
@@ -42,7 +43,7 @@ void VideoSource::build_frame(uint32_t index) {
         uint32_t x = (4 * b + lane) % width;
         beat.data |= static_cast<uint64_t>(raw[row * width + x]) << (16 * lane);
       }
-      beat.sof = y == 0 && b == 0 && !(faulty && options_.fault == Fault::no_sof);
+      beat.sof = y == 0 && b == 0 && !(faulty && fault_ == Fault::no_sof);
       beat.eol = eol && b + 1 == count;
       beat.frame = index;
       beat.line = y;
@@ -77,6 +78,8 @@ void VideoSource::step(bool accepted) {
     queue_.front().gap = 0;
     return;
   }
+  held_before_ = hold_before_ && hold_before_(queue_.front());
+  if (held_before_) return;
   if (!random_.chance(options_.pace)) return;
   current_ = queue_.front();
   queue_.pop_front();

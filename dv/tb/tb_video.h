@@ -4,6 +4,8 @@
 
 #include <cstdint>
 #include <deque>
+#include <functional>
+#include <utility>
 #include <vector>
 
 #include "tb_options.h"
@@ -47,6 +49,17 @@ class VideoSource {
   void add_frames(uint32_t count) { frames_ += count; }
   uint32_t frames_unstarted() const { return frames_ - next_frame_; }
 
+  // Bend one later frame, given by its index, instead of the one the options name
+  void set_fault(Fault fault, uint32_t frame, int line) {
+    fault_ = fault;
+    fault_frame_ = frame;
+    fault_line_ = line;
+  }
+
+  // Present no beat that matches, until the match is cleared
+  void hold_before(std::function<bool(const VideoBeat&)> match) { hold_before_ = std::move(match); }
+  bool held_before() const { return held_before_; }
+
  private:
   void build_frame(uint32_t index);
 
@@ -61,4 +74,9 @@ class VideoSource {
   uint32_t next_frame_ = 0;
   uint32_t frames_ = 0;
   uint32_t stop_frame_ = UINT32_MAX;
+  Fault fault_ = Fault::none;
+  uint32_t fault_frame_ = 0;
+  int fault_line_ = -1;
+  std::function<bool(const VideoBeat&)> hold_before_;
+  bool held_before_ = false;
 };
