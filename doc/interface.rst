@@ -1215,10 +1215,12 @@ names the case of ``dv/tests/suite.txt`` that runs the row.
      - ``meet_status_read_at_leave``
    * - W1C write to ``IRQ_STATUS``, ``ERR`` or ``STATUS.STS_OVERRUN`` and the event that sets the bit
      - the bit stays set
-     - ``meet_irq_clear_at_sof`` (``COMMIT_TAKEN`` only)
+     - ``meet_irq_clear_at_sof``, ``meet_err_clear_at_geom_code``,
+       ``meet_err_clear_at_dma_error``, ``meet_irq_clear_at_frame_done``,
+       ``meet_overrun_clear_at_event``
    * - W1C write that clears the last ``ERR`` bit and a new error
      - ``ERR_FIRST`` records the new error
-     - none
+     - ``meet_err_clear_at_geom_code``, ``meet_err_clear_at_dma_error``
    * - read and write of one register
      - the read returns the value before the write
      - ``meet_read_write_one_register``

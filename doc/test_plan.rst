@@ -120,6 +120,13 @@ stands for every case that starts with it.
        cycle, ``OKAY`` after it, with the bank's contents read by the frame
        after next, and the busy bits set up to and in the leave cycle
      - ``meet_table_write_at_leave_*``, ``meet_status_read_at_leave``
+   * - A W1C write placed from three cycles before to three after the event
+       that sets its bit: each geometry code in ``ERR`` and ``GEOM_ERR``, an
+       error response in ``ERR.DMA_RESP`` and ``DMA_ERR``, ``FRAME_DONE`` and
+       ``STATUS.STS_OVERRUN``, with ``ERR`` and ``ERR_FIRST`` checked against
+       the model, also where the write clears the last ``ERR`` bit
+     - ``meet_err_clear_at_geom_code``, ``meet_err_clear_at_dma_error``,
+       ``meet_irq_clear_at_frame_done``, ``meet_overrun_clear_at_event``
      - 
    * - Tile statistics and bank release
      - ``stats_*``
@@ -158,6 +165,22 @@ cycle in which the statistics unit retires the frame, and the harness
 learns its distance from the frame's last input beat to aim the next
 frame's access. With nothing learned yet, the first frame's access lands
 well before the leave.
+
+The W1C cases (``--meet geom``, ``dma``, ``done`` and ``overrun``) place a
+write to ``ERR``, ``IRQ_STATUS`` or ``STATUS`` in each cycle from three
+before to three after the event that sets its bit. For a geometry code the
+harness bends a frame, holds the source before the beat that records the
+code and lets that beat in alone, and the event is the cycle in which the
+front end takes it. For an error response, the last response of a frame
+and a statistics overrun, the memory model holds the response or the
+source holds the frame's last beat. The event is then the cycle in which
+the block records the error, raises ``FRAME_DONE`` or its statistics unit
+reports the overrun, because the interface specification ties none of
+these to a port cycle. The model takes a clear before an error of the same
+cycle. A write to ``ERR`` clears every bit, so where a bit was set before
+it, the case also checks the row on the last ``ERR`` bit. ``TABLE_BUSY`` is
+left out, because the block takes one write at a time, so a W1C write acts
+at least two cycles away from the decision of a table write.
 
 Random configurations
 ---------------------
@@ -203,8 +226,8 @@ Cover points
 The cover points are ``cover property`` statements in
 ``dv/checkers/dpl_cover.sv``, which is bound to ``dpl_top`` and sees its
 ports, the wires between its units and, in the register unit, the write
-that acts in each cycle, the pending flag, the interrupt events and the
-table write that waits for its decision or is dropped. The count is the number of
+that acts in each cycle, the pending flag, the interrupt events, the
+``ERR`` bits and the table write that waits for its decision or is dropped. The count is the number of
 ``cover property`` statements of that name (numbered from ``_00`` where
 there are several), and each must be hit.
 
@@ -440,6 +463,40 @@ there are several), and each must be hit.
      - ``STATUS`` sampled in the cycle in which a frame leaves the pipeline
        with a busy bit set
      - ``s_axil_ar*``, ``u_reg.table_busy``, ``sts_frame_done``
+   * - ``c_err_clear_at_geom_code``
+     - 1
+     - a W1C write to ``ERR`` acts in the cycle in which the front end
+       records a geometry code that the write clears
+     - ``u_reg.wr_*``, ``fe_err``
+   * - ``c_err_clear_at_dma_resp``
+     - 1
+     - a W1C write of ``ERR.DMA_RESP`` acts in the cycle in which the DMA
+       reports an error response
+     - ``u_reg.wr_*``, ``dma_err``
+   * - ``c_irq_clear_at_frame_done``
+     - 1
+     - a W1C write of ``FRAME_DONE`` acts in the cycle in which the bit is
+       raised
+     - ``u_reg.wr_*``, ``u_reg.irq_set``
+   * - ``c_irq_clear_at_geom_err``
+     - 1
+     - a W1C write of ``GEOM_ERR`` acts in the cycle in which the front end
+       records a geometry code
+     - ``u_reg.wr_*``, ``fe_err``
+   * - ``c_irq_clear_at_dma_err``
+     - 1
+     - a W1C write of ``DMA_ERR`` acts in the cycle in which the bit is raised
+     - ``u_reg.wr_*``, ``u_reg.irq_set``
+   * - ``c_overrun_clear_at_event``
+     - 1
+     - a W1C write of ``STATUS.STS_OVERRUN`` acts in the cycle in which the
+       statistics unit reports an overrun
+     - ``u_reg.wr_*``, ``sts_overrun``
+   * - ``c_err_first_at_clear``
+     - 1
+     - a W1C write to ``ERR`` clears every bit that is set in the cycle in
+       which a geometry code or an error response is recorded
+     - ``u_reg.wr_*``, ``u_reg.err_*``, ``fe_err``, ``dma_err``
 
 Formal proofs
 -------------

@@ -55,7 +55,15 @@ module dpl_tb (
     output wire                          probe_sof_accept,
     output wire                          probe_sof_handled,
     output wire                          probe_reg_write,
-    output wire                          probe_frame_leave
+    output wire                          probe_frame_leave,
+
+    // Events that set W1C bits, from the cover module's clear probe and likewise undriven without checkers
+    output wire                          probe_beat_handled,
+    output wire                          probe_geom_err,
+    output wire                          probe_dma_err,
+    output wire                          probe_sts_frame_end,
+    output wire                          probe_sts_overrun,
+    output wire [3:0]                    probe_irq_set
 );
 
   dpl_top u_dut (

@@ -76,7 +76,11 @@ module dpl_cover (
     input wire                               sts_frame_done,
     input wire                               reg_write_held,
     input wire [                2:0]         reg_table_request,
-    input wire [                2:0]         reg_table_busy
+    input wire [                2:0]         reg_table_busy,
+    input wire                               dma_err,
+    input wire [                6:1]         reg_err_geom,
+    input wire                               reg_err_dma,
+    input wire                               reg_err_table
 );
 
   localparam LANES = `DPL_LANES;
@@ -299,6 +303,22 @@ module dpl_cover (
   c_status_read_at_leave : cover property (read_sample && read_address == `DPL_REG_STATUS && sts_frame_done
                                            && |reg_table_busy);
 
+  // W1C writes in the cycle of the event that sets their bit
+  wire err_write = reg_wr_en && reg_wr_offset == `DPL_REG_ERR;
+  wire overrun_write = reg_wr_en && reg_wr_offset == `DPL_REG_STATUS
+                       && reg_wr_data[`DPL_REG_STATUS_STS_OVERRUN_BIT];
+  wire [9:0] err_bits = {reg_err_table, reg_err_dma, 1'b0, reg_err_geom, 1'b0};
+  c_err_clear_at_geom_code : cover property (err_write && |(reg_wr_data[6:1] & fe_err));
+  c_err_clear_at_dma_resp : cover property (err_write && reg_wr_data[`DPL_REG_ERR_DMA_RESP_BIT] && dma_err);
+  c_irq_clear_at_frame_done : cover property (irq_clear[`DPL_REG_IRQ_FRAME_DONE_BIT]
+                                              && reg_irq_set[`DPL_REG_IRQ_FRAME_DONE_BIT]);
+  c_irq_clear_at_geom_err : cover property (irq_clear[`DPL_REG_IRQ_GEOM_ERR_BIT] && |fe_err);
+  c_irq_clear_at_dma_err : cover property (irq_clear[`DPL_REG_IRQ_DMA_ERR_BIT]
+                                           && reg_irq_set[`DPL_REG_IRQ_DMA_ERR_BIT]);
+  c_overrun_clear_at_event : cover property (overrun_write && sts_overrun);
+  c_err_first_at_clear : cover property (err_write && err_bits != '0 && (err_bits & ~reg_wr_data[9:0]) == '0
+                                         && (|fe_err || dma_err));
+
 endmodule
 
 bind dpl_top dpl_cover u_cover (
@@ -312,7 +332,10 @@ bind dpl_top dpl_cover u_cover (
     .reg_table_waiting(u_reg.u_table.requested),
     .reg_write_held   (u_reg.u_axil.defer_reg),
     .reg_table_request({u_reg.u_table.tone_req_reg, u_reg.u_table.cal_req_reg, u_reg.u_table.dpc_req_reg}),
-    .reg_table_busy   (u_reg.table_busy)
+    .reg_table_busy   (u_reg.table_busy),
+    .reg_err_geom     (u_reg.err_geom_reg),
+    .reg_err_dma      (u_reg.err_dma_reg),
+    .reg_err_table    (u_reg.err_table_reg)
 );
 
 // Hand the start of frame and the register write cycle to the testbench top
@@ -353,4 +376,44 @@ endmodule
 bind dpl_tb dpl_probe_leave u_probe_leave (
     .frame_leave      (u_dut.sts_frame_done),
     .probe_frame_leave(probe_frame_leave)
+);
+
+// Hand the events that set W1C bits to the testbench top
+module dpl_clear_probe (
+    input  wire       beat_handled,
+    input  wire       geom_err,
+    input  wire       dma_err,
+    input  wire       sts_frame_end,
+    input  wire       sts_overrun,
+    input  wire [3:0] irq_set,
+    output wire       probe_beat_handled,
+    output wire       probe_geom_err,
+    output wire       probe_dma_err,
+    output wire       probe_sts_frame_end,
+    output wire       probe_sts_overrun,
+    output wire [3:0] probe_irq_set
+);
+
+  assign probe_beat_handled  = beat_handled;
+  assign probe_geom_err      = geom_err;
+  assign probe_dma_err       = dma_err;
+  assign probe_sts_frame_end = sts_frame_end;
+  assign probe_sts_overrun   = sts_overrun;
+  assign probe_irq_set       = irq_set;
+
+endmodule
+
+bind dpl_tb dpl_clear_probe u_clear_probe (
+    .beat_handled       (u_dut.u_fe.in_valid && u_dut.u_fe.in_ready),
+    .geom_err           (|u_dut.fe_err),
+    .dma_err            (u_dut.dma_err),
+    .sts_frame_end      (u_dut.pol_valid && u_dut.pol_eof),
+    .sts_overrun        (u_dut.sts_overrun),
+    .irq_set            (u_dut.u_reg.irq_set),
+    .probe_beat_handled (probe_beat_handled),
+    .probe_geom_err     (probe_geom_err),
+    .probe_dma_err      (probe_dma_err),
+    .probe_sts_frame_end(probe_sts_frame_end),
+    .probe_sts_overrun  (probe_sts_overrun),
+    .probe_irq_set      (probe_irq_set)
 );

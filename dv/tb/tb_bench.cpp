@@ -196,6 +196,12 @@ void Bench::tick() {
   probe_sof_handled_ = top.probe_sof_handled;
   probe_write_ = top.probe_reg_write;
   probe_leave_ = top.probe_frame_leave;
+  probe_beat_handled_ = top.probe_beat_handled;
+  probe_geom_err_ = top.probe_geom_err;
+  probe_dma_err_ = top.probe_dma_err;
+  probe_sts_end_ = top.probe_sts_frame_end;
+  probe_sts_overrun_ = top.probe_sts_overrun;
+  probe_irq_set_ = top.probe_irq_set;
 
   if (!reset_n_) {
     if (reset_cycles_++ > 0 && (top.s_axis_video_tready || top.s_axil_awready || top.s_axil_wready || top.s_axil_arready ||
@@ -250,6 +256,7 @@ void Bench::tick() {
 }
 
 void Bench::on_video_beat(const VideoBeat& beat) {
+  ++beats_taken_;
   DplInBeat in;
   for (int lane = 0; lane < 4; ++lane) in.pix[lane] = static_cast<uint16_t>(beat.data >> (16 * lane));
   in.sof = beat.sof;
@@ -1228,7 +1235,7 @@ void Bench::check_frame(const DplFrameOut& frame) {
 int64_t Bench::count_saturated(const DplFrameOut& frame) const {
   // Recount only where the frame is the scene as rendered, without geometry faults, changes or defects
   if (options_.fault != Fault::none || options_.reset_mid || options_.disable_mid || options_.commit_last_line ||
-      options_.noise > 0.0 || options_.dms == DPL_FORMAT_DMS_EDGE || options_.defects > 0)
+      options_.meet == "geom" || options_.noise > 0.0 || options_.dms == DPL_FORMAT_DMS_EDGE || options_.defects > 0)
     return -1;
   std::vector<uint16_t> raw;
   scene_.frame(frame.number - 1, raw);
@@ -1597,7 +1604,7 @@ void Bench::final_checks() {
   uint32_t errors = read(DPL_ERR);
   uint32_t expected = model_.err_bits();
   if (errors != expected) fail("ERR 0x%03x, the model 0x%03x", errors, expected);
-  if (memory_.error_sent() && !(expected & DPL_ERR_DMA_RESP)) fail("the model missed the error response");
+  if (memory_.error_sent() && model_.err_events(8) == 0) fail("the model missed the error response");
   uint32_t first = read(DPL_ERR_FIRST);
   if (first != model_.err_first()) fail("ERR_FIRST 0x%08x, the model 0x%08x", first, model_.err_first());
 
@@ -1836,6 +1843,7 @@ void Bench::meet_follow(uint64_t now) {
     fail("the front end accepted a start of frame in a cycle in which it took no start-of-frame beat");
   if (probe_sof_handled_) sof_accept_cycle_ = now;
   if (probe_leave_) leave_cycle_ = now;
+  clear_follow(now);
   if (placed_.active) {
     if (placed_.acts == now && !probe_write_)
       fail("the write to 0x%05x did not act in the cycle after its transfers", placed_.address);
@@ -1938,6 +1946,10 @@ void Bench::meet_frame(uint32_t frame) {
   if (top_->irq) handle_irq();
   if (leave_sweep()) {
     meet_leave(frame);
+    return;
+  }
+  if (clear_sweep()) {
+    clear_frame(frame);
     return;
   }
   if (options_.meet == "commit") {
@@ -2143,4 +2155,5 @@ void Bench::meet_report() {
   std::printf("dpl_tb: meet %s, offsets and counts%s\n", options_.meet.c_str(), text.c_str());
   for (int offset = -1; offset <= 1; ++offset)
     if (meet_offsets_[offset] == 0) fail("the sweep never placed the access at offset %d from its event", offset);
+  if (clear_sweep()) clear_report();
 }

@@ -167,6 +167,23 @@ class Bench {
   void meet_leave(uint32_t frame);
   void leave_table_write(uint32_t frame, uint32_t busy);
   void leave_status_read(uint32_t frame, uint32_t busy);
+  // W1C writes placed against the events that set their bits
+  bool clear_sweep() const;
+  void clear_frame(uint32_t frame);
+  void clear_follow(uint64_t now);
+  void clear_run(const char* what, const std::function<bool()>& finished);
+  void clear_hold_at(const std::function<bool(const VideoBeat&)>& target, const char* what);
+  void clear_quiet(const char* what, const std::function<bool()>& ready);
+  void clear_place(uint32_t address, uint32_t data, int64_t acts);
+  void clear_resync();
+  void clear_tally(const std::string& key, int64_t offset);
+  void clear_geom(uint32_t frame);
+  void clear_dma(uint32_t frame);
+  void clear_done(uint32_t frame);
+  void clear_overrun(uint32_t frame);
+  void check_clear(uint32_t address, uint32_t bit, int64_t offset, uint32_t before_bits, uint32_t before_first,
+                   const char* event);
+  void clear_report();
 
   // Frame checks
   void check_frame(const DplFrameOut& frame);
@@ -279,6 +296,26 @@ class Bench {
   bool probe_leave_ = false;
   uint64_t leave_cycle_ = 0;
   int64_t leave_delay_ = 0;
+  // W1C writes against their events
+  bool probe_beat_handled_ = false;
+  bool probe_geom_err_ = false;
+  bool probe_dma_err_ = false;
+  bool probe_sts_end_ = false;
+  bool probe_sts_overrun_ = false;
+  uint32_t probe_irq_set_ = 0;
+  uint64_t beats_taken_ = 0;
+  uint64_t beats_handled_ = 0;
+  std::vector<uint64_t> handled_cycles_;
+  uint64_t geom_err_cycle_ = 0;
+  uint64_t dma_err_cycle_ = 0;
+  uint64_t sts_end_cycle_ = 0;
+  uint64_t sts_overrun_cycle_ = 0;
+  uint64_t irq_set_cycle_[4] = {};
+  uint64_t response_cycle_ = 0;
+  uint64_t error_cycle_ = 0;
+  uint32_t clear_turn_ = 0;
+  std::map<std::string, int64_t> clear_delay_;
+  std::map<std::string, std::map<int64_t, uint32_t>> clear_offsets_;
 
   // Results
   uint64_t failures_ = 0;

@@ -69,11 +69,12 @@ std::string contradiction(const Options& options, const std::vector<std::string>
   if (options.busy_write && options.reload_table.empty()) return "--busy-write needs --reload-after-commit";
   if (!options.meet.empty()) {
     static const char* const kKinds[] = {"commit", "bank", "enable", "clear", "status", "table", "access",
-                                         "tone-leave", "cal-leave", "defect-leave", "status-leave"};
+                                         "tone-leave", "cal-leave", "defect-leave", "status-leave",
+                                         "geom",   "dma",  "done",   "overrun"};
     const bool rgb = std::find(options.planes.begin(), options.planes.end(), DPL_FMT_RGB) != options.planes.end();
     if (std::find(std::begin(kKinds), std::end(kKinds), options.meet) == std::end(kKinds))
-      return "--meet takes commit, bank, enable, clear, status, table, access, tone-leave, cal-leave, defect-leave "
-             "or status-leave";
+      return "--meet takes commit, bank, enable, clear, status, table, access, tone-leave, cal-leave, defect-leave, "
+             "status-leave, geom, dma, done or overrun";
     if (events > 0 || !options.reload_table.empty() || options.reset_sweep > 0) return "--meet runs alone";
     if (options.meet != "access" && options.frames < 8)
       return "--meet sweeps its request over the frames; give --frames 8 or more";
@@ -92,6 +93,10 @@ std::string contradiction(const Options& options, const std::vector<std::string>
              "can't follow; give --scene gratings or random";
     if (options.meet == "status-leave" && (rgb || options.cal_knots_x > 0 || options.defects > 0))
       return "--meet status-leave moves every table's bank; give no rgb plane, no --cal and no --defects";
+    if ((options.meet == "dma" || options.meet == "done") && options.planes.empty())
+      return "--meet dma and --meet done place their write against a write response; give a plane";
+    if (options.meet == "overrun" && options.stats)
+      return "--meet overrun needs a bank that stays published; give no --stats, which releases every bank";
   }
   if (options.load_pending && options.reload_table.empty()) return "--load-pending needs --reload-after-commit";
   if (options.load_pending && options.busy_write) return "--load-pending writes no busy bank; give it without --busy-write";

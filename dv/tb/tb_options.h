@@ -55,8 +55,9 @@ struct Options {
   bool disable_mid = false;
   bool commit_last_line = false;
   bool write_no_commit = false;
-  // Request placed against a start of frame (commit, bank, enable, clear, status, table or access) or against a
-  // frame leaving (tone-leave, cal-leave, defect-leave or status-leave)
+  // Request placed against a start of frame (commit, bank, enable, clear, status, table or access), against a
+  // frame leaving (tone-leave, cal-leave, defect-leave or status-leave), or a W1C write placed against the event
+  // that sets its bit (geom, dma, done or overrun)
   std::string meet;
   uint32_t reset_cycles = 0;
   bool reset_mid = false;
