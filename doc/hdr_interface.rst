@@ -361,7 +361,7 @@ holds for rows with py = 1, and for the last row when H − py is odd.
 
 For each pixel of a real beat whose state has C > 0:
 
-* d = |y − V| for a sample that is not clipped, and max(0, y − V) for a
+* d = \|y − V\| for a sample that is not clipped, and max(0, y − V) for a
   clipped one;
 * t = ⌊(N[L]·g_e + 8) / 16⌋.
 

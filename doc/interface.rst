@@ -170,7 +170,11 @@ The first code recorded since ``ERR`` was last all zero is kept in
 ``ERR_FIRST`` with the frame number of the frame open at that time (or of
 the last frame started, between frames). For ``DMA_RESP`` it is the number
 of the aborted frame, as in ``DMA_ERR_FRAME``. Codes recorded in one cycle
-are taken in increasing order.
+are taken in increasing order. Codes 3 and 4 that a start of frame records
+are recorded in the cycle in which the front end first sees that beat at the
+head of its input slice and starts the padding or closes the frame, before
+the later cycle in which it takes the beat. For these two codes that cycle is
+the event of "Requests that meet".
 
 Padded pixels are zero and carry the pad flag. A ``tuser`` beat that starts a
 frame also starts its first line. Lines whose ``tlast`` comes on the W/4-th
