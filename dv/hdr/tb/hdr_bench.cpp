@@ -185,6 +185,7 @@ void HdrBench::abort_run(const char* format, ...) {
 
 uint32_t HdrBench::tag_of(uint32_t frame) const {
   const uint32_t count = source_set_.count();
+  if (options_.event == HdrEvent::err_sweep) return count;
   if (options_.bad_tag_frame >= 0 && frame == static_cast<uint32_t>(options_.bad_tag_frame)) return count;
   const uint32_t lost = options_.lose_frame >= 0 && frame >= static_cast<uint32_t>(options_.lose_frame) ? 1 : 0;
   return (frame + lost) % count;
@@ -1300,7 +1301,8 @@ void HdrBench::handle_irq() {
   if (status & (DPL_HDR_IRQ_GEOM_ERR | DPL_HDR_IRQ_MEM_ERR | DPL_HDR_IRQ_TAG_ERR)) {
     const uint32_t err = read(DPL_HDR_ERR);
     if (err & ~model_.err_bits()) fail("ERR reads 0x%03x, the model has recorded 0x%03x", err, model_.err_bits());
-    if (err == 0) fail("an error bit of IRQ_STATUS is set with ERR reading 0");
+    if (err == 0 && !err_written_) fail("an error bit of IRQ_STATUS is set with ERR reading 0");
+    err_written_ = false;
     const uint32_t first = read(DPL_HDR_ERR_FIRST);
     if (first != model_.err_first())
       fail("ERR_FIRST reads 0x%08x, the model 0x%08x (code %u of frame %u)", first, model_.err_first(),
@@ -1342,6 +1344,14 @@ void HdrBench::events() {
   }
   if (options_.event == HdrEvent::commit_sweep) {
     sweep_commit();
+    return;
+  }
+  if (options_.event == HdrEvent::err_sweep) {
+    sweep_err();
+    return;
+  }
+  if (options_.event == HdrEvent::second_commit_sweep) {
+    sweep_second_commit();
     return;
   }
   if (event_done_ || (options_.event == HdrEvent::none && options_.reset == HdrReset::none)) return;
@@ -1413,45 +1423,6 @@ void HdrBench::events() {
       }
       break;
   }
-}
-
-void HdrBench::sweep_commit() {
-  // Place COMMIT at an offset from the cycle of the next start of frame, with the block idle
-  if (!source_.waiting_at_start()) {
-    const CpdInBeat& beat = source_.beat();
-    if (source_.presenting() && !beat.filler && beat.line + 1 >= beat.height) source_.set_hold_sof(true);
-    return;
-  }
-  if (!source_.frames_left() || source_.frames_built() == 0 || release_at_ != 0) return;
-  if (sweep_learned_ < 0) return;
-  wait_idle("a frame of the sweep");
-
-  // Change the set in a way that every output pixel shows
-  HdrSet set = shadow_;
-  set.write(DPL_HDR_OUT, (shadow_value(set, DPL_HDR_OUT) + 1) % 8);
-  set.write(DPL_HDR_GAIN0, 0x100 + static_cast<uint32_t>(random_.range(0, 0xFF)));
-  for (uint32_t address : kShadowAddresses)
-    if (shadow_value(shadow_, address) != shadow_value(set, address)) write_shadow(address, shadow_value(set, address));
-
-  const int span = static_cast<int>(options_.sweep);
-  const int offset = -span + static_cast<int>(sweep_step_++ % (2 * options_.sweep + 1));
-  const uint64_t release = cycle_ + options_.sweep + 4;
-  const int64_t target = static_cast<int64_t>(release) + sweep_learned_ + offset;
-  const uint64_t takes = takes_total_;
-  release_at_ = release;
-  sweep_release_cycle_ = release;
-  while (static_cast<int64_t>(cycle_) < target) tick();
-  write(DPL_HDR_COMMIT, DPL_HDR_COMMIT_GO, 0xF, true);
-  ++commits_;
-  while (takes_total_ == takes) {
-    tick();
-    if (cycle_ - release > options_.watchdog) abort_run("the start of frame of the sweep was never handled");
-  }
-  const int64_t measured = commit_write_cycle_ - static_cast<int64_t>(last_take_cycle_);
-  ++sweep_offsets_[measured];
-  if (measured == 0) ++sweep_hits_;
-  note("sweep: COMMIT taken %lld cycles from the start of frame handled (aimed at %d)", static_cast<long long>(measured),
-       offset);
 }
 
 void HdrBench::do_reset() {
@@ -1593,13 +1564,7 @@ void HdrBench::report_measurements() {
   if (irq_delay_max_ > 0)
     std::printf("dpl_hdr_tb: irq high %llu to %llu cycles after a frame's end\n",
                 static_cast<unsigned long long>(irq_delay_min_), static_cast<unsigned long long>(irq_delay_max_));
-  if (options_.event == HdrEvent::commit_sweep) {
-    std::printf("dpl_hdr_tb: sweep of COMMIT around the start of frame, offset (write - handled): count:");
-    for (const auto& entry : sweep_offsets_) std::printf(" %lld:%u", static_cast<long long>(entry.first), entry.second);
-    std::printf("; %u in the same cycle, %llu commits taken\n", sweep_hits_,
-                static_cast<unsigned long long>(model_.commits_taken()));
-    if (sweep_hits_ == 0) fail("no COMMIT of the sweep was taken in the cycle of a start of frame");
-  }
+  report_sweep();
 
   // Input acceptance of the restart frame and of the steady frames after it
   uint64_t valid[2] = {0, 0};
@@ -1664,7 +1629,7 @@ int HdrBench::run() {
     else set_ctrl(false, options_.out_enable);
 
     // The sweep learns how long a start of frame takes from the source to the front end
-    if (options_.event == HdrEvent::commit_sweep) {
+    if (options_.sweep_event()) {
       source_.set_hold_sof(true);
       source_.set_hold(false);
       release_at_ = cycle_ + 1;

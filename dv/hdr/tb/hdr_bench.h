@@ -169,6 +169,16 @@ class HdrBench {
   // Mid-run events and scenes
   void events();
   void sweep_commit();
+  bool sweep_ready();
+  void write_visible_change();
+  int sweep_next_offset();
+  uint64_t sweep_release(int offer_offset);
+  void sweep_wait_take(uint64_t takes, uint64_t release);
+  void sweep_count(int64_t measured, const char* outcome);
+  void sweep_err();
+  void sweep_second_commit();
+  void follow_second_commit();
+  void report_sweep();
   void do_reset();
   uint32_t tag_of(uint32_t frame) const;
   std::vector<uint16_t> source_pixels(uint32_t frame, uint32_t width, uint32_t height);
@@ -276,6 +286,11 @@ class HdrBench {
   std::map<int64_t, uint32_t> sweep_offsets_;
   uint32_t sweep_hits_ = 0;
   uint32_t sweep_taken_ = 0;
+  bool err_written_ = false;
+  bool follow_pending_ = false;
+  bool follow_takes_ = false;
+  int64_t follow_offset_ = 0;
+  std::map<int64_t, std::string> sweep_outcomes_;
 
   // Measurements
   bool measure_latency_ = false;

@@ -138,8 +138,11 @@ std::string contradiction(const HdrOptions& options) {
     return "acceptance is specified on clean frames with the output always ready";
   if (options.expect_accept >= 0.0 && (options.vblank < 500 || static_cast<uint32_t>(options.vblank) < 4 * beats))
     return "acceptance is specified with vertical blanking of at least four lines and 500 cycles";
-  if (options.event == HdrEvent::commit_sweep && (options.vblank != 0 || options.pace < 1.0 || options.frames < 3))
+  if (options.sweep_event() && (options.vblank != 0 || options.pace < 1.0 || options.frames < 3))
     return "the sweep times each start of frame from the source, so it needs --vblank 0, --pace 1 and --frames 3 or more";
+  if (options.event == HdrEvent::err_sweep && (options.counted || count == 4 || options.bad_tag_frame >= 0 ||
+                                               options.lose_frame >= 0))
+    return "--err-sweep gives every frame a bad tag; give --tagged, --expo-count 1 to 3 and no other tag option";
   if (!options.stall_channel.empty() && options.stall_channel != "ar" && options.stall_channel != "r" &&
       options.stall_channel != "aw" && options.stall_channel != "w" && options.stall_channel != "b")
     return "--mem-stall takes ar, r, aw, w or b";
@@ -187,6 +190,8 @@ const char* hdr_event_name(HdrEvent event) {
     case HdrEvent::early_commit: return "early-commit";
     case HdrEvent::commit: return "commit";
     case HdrEvent::commit_sweep: return "commit-sweep";
+    case HdrEvent::err_sweep: return "err-sweep";
+    case HdrEvent::second_commit_sweep: return "second-commit-sweep";
     case HdrEvent::disable_mid: return "disable-mid";
     case HdrEvent::enable_mid: return "enable-mid";
     case HdrEvent::out_toggle: return "out-toggle";
@@ -326,6 +331,12 @@ bool hdr_parse_options(int argc, char** argv, HdrOptions& options) {
       options.commit_kind = value;
     } else if (name == "--commit-sweep") {
       options.event = HdrEvent::commit_sweep;
+      good = to_uint(value, options.sweep) && options.sweep >= 1;
+    } else if (name == "--err-sweep") {
+      options.event = HdrEvent::err_sweep;
+      good = to_uint(value, options.sweep) && options.sweep >= 1;
+    } else if (name == "--second-commit-sweep") {
+      options.event = HdrEvent::second_commit_sweep;
       good = to_uint(value, options.sweep) && options.sweep >= 1;
     } else if (name == "--event-frame") good = to_uint(value, options.event_frame);
     else if (name == "--out-off-frames")

@@ -13,14 +13,16 @@ enum class HdrReset { none, mid, flush };
 // Mid-run events, at most one a run
 enum class HdrEvent {
   none,
-  early_commit,   // a pending commit meets an early start of frame
-  commit,         // a commit between frames, of the kind in commit_kind
-  commit_sweep,   // COMMIT written over a window of cycles around each start of frame
-  disable_mid,    // ENABLE cleared in the middle of a frame
-  enable_mid,     // ENABLE set while a frame is on the bus
-  out_toggle,     // OUT_ENABLE flipped in the middle of a frame
-  reset_mid,      // reset with reads and writes outstanding
-  reset_flush     // reset while the last frame leaves the block
+  early_commit,         // a pending commit meets an early start of frame
+  commit,               // a commit between frames, of the kind in commit_kind
+  commit_sweep,         // COMMIT written over a window of cycles around each start of frame
+  err_sweep,            // ERR cleared over a window of cycles around each bad tag
+  second_commit_sweep,  // a second COMMIT over a window around each start of frame that takes the first
+  disable_mid,          // ENABLE cleared in the middle of a frame
+  enable_mid,           // ENABLE set while a frame is on the bus
+  out_toggle,           // OUT_ENABLE flipped in the middle of a frame
+  reset_mid,            // reset with reads and writes outstanding
+  reset_flush           // reset while the last frame leaves the block
 };
 
 // Error response aimed at one burst of a frame; burst -1 aims at the frame's last row (reads) or
@@ -111,6 +113,10 @@ struct HdrOptions {
 
   std::string refusal;
   std::vector<std::string> notes;
+
+  bool sweep_event() const {
+    return event == HdrEvent::commit_sweep || event == HdrEvent::err_sweep || event == HdrEvent::second_commit_sweep;
+  }
 };
 
 // Parse the command line; false on a malformed option. A well-formed combination that the
