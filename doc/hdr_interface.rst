@@ -714,51 +714,75 @@ cycle after the bit sets.
 Requests that meet
 ------------------
 
+The last column names the case of ``dv/hdr/tests/suite.txt`` that runs the
+row, or none. Where it says the cycle is not placed, the case runs both
+requests close together but no case puts them into one cycle on purpose.
+
 .. list-table::
    :header-rows: 1
+   :widths: 30 45 25
 
    * - Requests in one cycle
      - Outcome
+     - Case
    * - ``COMMIT`` write cycle and the start of frame handled
      - the frame keeps the set it would have had without the write;
        the commit stays pending for the next frame
+     - ``commit_sweep*``, ``meet_second_commit_at_sof`` (a commit already
+       pending)
    * - shadow register write cycle and the start of frame handled
      - the frame does not see the write
+     - none
    * - ``COMMIT`` pending and an early start of frame
      - the cut-short frame is padded with its own set, then the start of frame is handled and
        the new frame takes the committed set (a restart frame if the geometry or the state
        layout changed) and its exposure count
+     - ``early_commit*``
    * - ``CTRL.ENABLE`` cleared in the middle of a frame
      - the frame is completed at once with pad beats, which keep their state, and goes to
        memory and to the output; the next frame is a restart frame
+     - ``disable_mid``, ``restart_enable``
    * - ``CTRL.ENABLE`` cleared and the start of frame handled
      - the frame takes the start-of-frame beat as its first beat and is then completed with pad
        beats
+     - none
    * - ``CTRL.ENABLE`` set and a start-of-frame beat at the head of the slice
      - the write acts from the next cycle, so the beat is dropped and the block waits for the
        next start of frame
+     - none
    * - ``CTRL.OUT_ENABLE`` written in the middle of a frame
      - the frame keeps the output enable that it took; the next frame handled takes the new one
+     - ``out_toggle_mid``
    * - read error response on a frame's last row
      - the words of the beat start from no estimate, the frame completes as usual, and no
        restart follows
+     - ``read_error_last_row``
    * - write error response on a frame's last burst
      - the barrier waits for that response, so the next frame handled is a restart frame
+     - ``write_error_last_burst``
    * - bad tag and a pending commit
      - the frame takes the commit, and its tag is judged against the committed count
+     - none
    * - bad tag in a restart frame
      - the frame is a pass frame that starts from no estimate, so it writes V = 0, C = 0, B = 0
+     - ``tag_bad_restart``
    * - ``EXPO.SYNC`` committed in tagged mode
      - no effect on the index
+     - ``sync_commit_tagged``
    * - W1C write cycle of ``IRQ_STATUS`` or ``ERR`` and the cycle in which an event sets the bit
      - the bit stays set
+     - ``meet_err_clear_at_event`` (``ERR`` and a bad tag),
+       ``out_off_fifteen_behind_stall`` (``IRQ_STATUS``, the cycle is not placed)
    * - W1C write that clears the last ``ERR`` bit and a new error
      - ``ERR_FIRST`` records the new error
+     - ``meet_err_clear_at_event``
    * - read and write of one register
      - the read returns the value before the write
+     - none
    * - AXI4-Lite read and write
      - independent; the block takes one read and one write at a time, and
        ``aw`` and ``w`` can come in either order
+     - every case (a read and a write in the first cycle after reset)
 
 Performance
 -----------

@@ -167,6 +167,10 @@ Cases
    * - COMMIT written over a window of cycles around each start of frame
        handled
      - ``commit_sweep*``
+   * - a W1C write to ``ERR`` around a bad tag, and a second COMMIT around
+       the start of frame that takes a pending one, each over the cycles
+       from −3 to +3 of its event
+     - ``meet_*``
    * - reset with reads and writes outstanding and in the flush
      - ``reset_mid*``, ``reset_flush``
    * - 8, 10 and 12-bit input and the reserved code, black levels above the
@@ -200,6 +204,28 @@ a commit written in an earlier cycle, and a commit written in the cycle of
 the start of frame stays pending for the next frame. The case fails if no
 write met the start of frame in one cycle.
 
+The ``meet_*`` cases place their writes the same way, from −3 to +3 cycles
+of the event, and each fails if no write met its event in one cycle or if
+the offsets −1 or +1 were not reached. The harness checks every placed
+write through the model and also against the outcome that "Requests that
+meet" gives for its offset, so a fault of the model shows too.
+
+* ``meet_err_clear_at_event`` gives every frame a bad tag in tagged mode,
+  so that the bad tag is recorded in the cycle in which the start of frame
+  is handled. Before each placed write ``ERR`` holds bit 9 alone, and the
+  write clears it. In or before the cycle of the bad tag the bit must stay
+  set and ``ERR_FIRST`` must name the new frame. After it ``ERR`` must read
+  0 and ``ERR_FIRST`` must keep the earlier frame, and the next frame then
+  only sets the bit again.
+* ``meet_second_commit_at_sof`` commits a change of the output shift and
+  the first gain well before the start of frame and then writes ``COMMIT``
+  again at the offset. It checks ``STATUS.PENDING`` after the start of
+  frame, changes the same registers again and lets the next frame start
+  without a commit. A second commit in or after the cycle of the start of
+  frame stays pending, so that next frame must raise ``COMMIT_TAKEN`` and
+  its output and state must show the second change. An earlier one is
+  taken with the first, and the next frame keeps its set.
+
 A reset is followed by a new configuration and at least one whole frame.
 The frames cut by a reset are not compared.
 
@@ -224,10 +250,11 @@ What is not run
 
 * A shadow register write, a disable or an ``OUT_ENABLE`` write in the cycle
   of a start of frame, an ``ENABLE`` write with a start of frame at the head
-  of the slice, a W1C write in the cycle of the event that sets the bit,
-  and a read and a write of one register in one cycle are not aimed. The
-  harness feeds such meetings to the model in the stated order when they
-  happen by chance.
+  of the slice, a W1C write to ``IRQ_STATUS`` in the cycle of its event, a
+  W1C write to ``ERR`` in the cycle of an error other than a bad tag, and a
+  read and a write of one register in one cycle are not aimed. The harness
+  feeds such meetings to the model in the stated order when they happen by
+  chance.
 * Before a disable in mid-frame the harness holds the input until the
   memory is quiet, so that the input slice is empty, because a beat in the
   slice is dropped by the block but was already given to the model.
@@ -272,7 +299,7 @@ three jobs and gives:
      - 68 of 68
      - every point
    * - cover points of the unit checkers
-     - 89 of 92, and the 3 listed as unreached
+     - 91 of 92, and the 1 listed as unreached
      - every point hit or listed
 
 Four exclusions leave out lines that no run can execute: the two constant
@@ -299,14 +326,13 @@ The units' own cover points stay in their checkers. After the report,
 ``dv/hdr/coverage/unit_points.py`` reads the same merged data and fails on
 every point of ``dv/hdr/checkers`` that no case hits, unless the point is
 listed with its reason in ``dv/hdr/coverage/unreached.txt``. A listed point
-that is hit fails too, so the list stays current. Three points are
-listed: a W1C write to ``ERR`` in the cycle of an error event, which the
-harness does not aim, a second ``COMMIT`` in the cycle of a start of frame
-while one is pending, which the sweep's order of offsets never produces, and
-a frame end at the head of the output FIFO while frames with the output off
+that is hit fails too, so the list stays current. One point is listed: a
+frame end at the head of the output FIFO while frames with the output off
 behind an earlier frame end are still being released. The W1C write to
-``IRQ_STATUS`` in the cycle of an event is reached by chance in
-``out_off_fifteen_behind_stall``.
+``ERR`` in the cycle of an error is reached by ``meet_err_clear_at_event``,
+a second ``COMMIT`` in the cycle of a start of frame while one is pending by
+``meet_second_commit_at_sof``, and the W1C write to ``IRQ_STATUS`` in the
+cycle of an event by chance in ``out_off_fifteen_behind_stall``.
 
 A row of several points matches the names that add a number to it
 (``c_tag`` matches ``c_tag_0`` to ``c_tag_3``). Each point must be hit at
