@@ -63,9 +63,12 @@ Every case makes these checks, each against the model:
 The model learns the cycle in which the front end handles a start of frame
 from the cover module (``dpl_hdr_cover_sof_take``), because the
 specification counts "Requests that meet" from that cycle. The harness
-holds a start-of-frame beat and the beats behind it until then. No
-expected value is taken from the block: the cycle only orders the model's
-inputs.
+holds a start-of-frame beat and the beats behind it until then. In the two
+``CTRL.ENABLE`` sweeps it also learns the cycle in which a disabled front end
+drops a start-of-frame beat from the head of its input slice
+(``dpl_hdr_cover_sof_drop``), and it holds a beat that arrives while the
+block is disabled until it is handled or dropped. No expected value is taken
+from the block: the cycles only order the model's inputs.
 
 Memory model
 ------------
@@ -167,9 +170,14 @@ Cases
    * - COMMIT written over a window of cycles around each start of frame
        handled
      - ``commit_sweep*``
-   * - a W1C write to ``ERR`` around a bad tag, and a second COMMIT around
-       the start of frame that takes a pending one, each over the cycles
-       from −3 to +3 of its event
+   * - the requests of the specification's "Requests that meet", each over
+       the cycles from −3 to +3 of its event: a W1C write to ``ERR`` around a
+       bad tag, a second COMMIT around the start of frame that takes a
+       pending one, a shadow register write around that start of frame,
+       ``CTRL.ENABLE`` cleared around a start of frame and set around one at
+       the head of the slice, a COMMIT of a new exposure count around a
+       start of frame whose tag the count judges, and a read and a write of
+       one register
      - ``meet_*``
    * - reset with reads and writes outstanding and in the flush
      - ``reset_mid*``, ``reset_flush``
@@ -225,6 +233,37 @@ meet" gives for its offset, so a fault of the model shows too.
   frame stays pending, so that next frame must raise ``COMMIT_TAKEN`` and
   its output and state must show the second change. An earlier one is
   taken with the first, and the next frame keeps its set.
+* ``meet_shadow_write_at_sof`` commits a change of the output shift and
+  the first gain, then writes ``OUT`` again at the offset. The frame must
+  take the written shift only when the write came before its start of
+  frame, and its output shows the shift it took.
+* ``meet_disable_at_sof`` sends the start-of-frame beat alone and clears
+  ``CTRL.ENABLE`` at the offset. Before the start of frame the beat must be
+  dropped. In or after its cycle the frame must be handled, take that beat
+  as its first beat and be completed with pads, which go to memory and to
+  the output, and ``STATUS.IDLE`` must set without further input. The
+  frame is not a restart frame, so its beat is taken only once its state
+  has been read, which is mostly after the disable has acted. The harness
+  then enables the block and sends the rest of the frame, which is
+  dropped, and the next frame handled is a restart frame.
+* ``meet_enable_at_sof_head`` disables the idle block and sets
+  ``CTRL.ENABLE`` at the offset from the cycle in which the start-of-frame
+  beat is at the head of the slice. The beat must be handled when the
+  write came in an earlier cycle, and otherwise dropped, with the rest of
+  its frame dropped without an error and the next start of frame handled.
+* ``meet_bad_tag_commit_at_sof`` runs tagged frames and moves
+  ``EXPO.COUNT`` between 2 and 3 with a COMMIT at the offset from a start
+  of frame whose tag is 2, so that the count decides whether the tag is
+  bad. A commit before the start of frame must be taken and its count must
+  judge the tag. A later one must stay pending while the old count judges
+  it, and the next frame, whose tag is good under either count, takes it.
+  ``ERR`` is cleared before each placed commit, and bit 9, ``STATUS.PENDING``
+  and ``STATUS.EXPO`` are read after the start of frame.
+* ``meet_read_write_register`` reads and writes ``CTRL`` (its
+  ``OUT_ENABLE`` bit), ``IRQ_ENABLE`` and four shadow registers before the
+  first frame, with the write cycle at the offset from the cycle in which
+  the read samples the register. The read must return the written value
+  only when the write cycle came first.
 
 A reset is followed by a new configuration and at least one whole frame.
 The frames cut by a reset are not compared.
@@ -248,16 +287,16 @@ the generator draws none. Known failing draws can be listed by name in
 What is not run
 ~~~~~~~~~~~~~~~
 
-* A shadow register write, a disable or an ``OUT_ENABLE`` write in the cycle
-  of a start of frame, an ``ENABLE`` write with a start of frame at the head
-  of the slice, a W1C write to ``IRQ_STATUS`` in the cycle of its event, a
-  W1C write to ``ERR`` in the cycle of an error other than a bad tag, and a
-  read and a write of one register in one cycle are not aimed. The harness
-  feeds such meetings to the model in the stated order when they happen by
+* An ``OUT_ENABLE`` write in the cycle of a start of frame, a W1C write to
+  ``IRQ_STATUS`` in the cycle of its event and a W1C write to ``ERR`` in the
+  cycle of an error other than a bad tag are not aimed. The harness feeds
+  such meetings to the model in the stated order when they happen by
   chance.
 * Before a disable in mid-frame the harness holds the input until the
   memory is quiet, so that the input slice is empty, because a beat in the
-  slice is dropped by the block but was already given to the model.
+  slice is dropped by the block but was already given to the model. For the
+  same reason ``meet_disable_at_sof`` sends no beat behind the start of
+  frame until the disable has acted.
 * ``FRAME_COUNT`` and ``STATUS.FRAME`` do not wrap in any case.
 
 Coverage
@@ -296,7 +335,7 @@ three jobs and gives:
      - 432 of 432 (100 %)
      - 90 %
    * - cover points of the table below
-     - 68 of 68
+     - 74 of 74
      - every point
    * - cover points of the unit checkers
      - 91 of 92, and the 1 listed as unreached
@@ -312,13 +351,14 @@ Cover points
 
 The cover points are ``cover property`` statements in
 ``dv/hdr/checkers/dpl_hdr_cover.sv``, bound to ``dpl_hdr_top``. They see the
-block's ports, ``fe_sof_take``, a few signals of the motion unit (the grid
-phase, the height, the first beat of a frame and the replay of the flush)
-and signals that the unit checkers derive as the specification states them:
-the exposure index, bad tag and restart causes from the front-end checker,
-each lane's row of the merge table from the update checker, the error codes
-recorded from the register checker, and the read FIFO's full flag and the
-write FIFO's admission limit from the memory checkers. Points that count
+block's ports, ``fe_sof_take``, the head of the front end's input slice and
+its removal, a few signals of the motion unit (the grid phase, the height,
+the first beat of a frame and the replay of the flush) and signals that the
+unit checkers derive as the specification states them: the exposure index,
+bad tag and restart causes from the front-end checker, each lane's row of
+the merge table from the update checker, the error codes recorded from the
+register checker, and the read FIFO's full flag and the write FIFO's
+admission limit from the memory checkers. Points that count
 several values are written out one by one, because Verilator merges the
 cover points of a generate loop into one.
 
@@ -541,3 +581,32 @@ least once, and the suite case named is one that reaches it.
      - 1
      - ``irq`` rises
      - every case
+   * - ``c_shadow_write_sof_same_cycle``
+     - 1
+     - the write cycle of a shadow register in the cycle of a start of frame
+       handled with a commit pending
+     - ``meet_shadow_write_at_sof``
+   * - ``c_disable_sof_same_cycle``
+     - 1
+     - a write cycle that clears ``CTRL.ENABLE`` in the cycle of a start of
+       frame handled
+     - ``meet_disable_at_sof``
+   * - ``c_enable_sof_head_same_cycle``
+     - 1
+     - a write cycle that sets ``CTRL.ENABLE`` while a start-of-frame beat is
+       at the head of the slice
+     - ``meet_enable_at_sof_head``
+   * - ``c_tag_commit_taken``
+     - 1
+     - a tagged start of frame that takes a commit whose count changes the
+       judgement of its tag
+     - ``meet_bad_tag_commit_at_sof``
+   * - ``c_tag_commit_same_cycle``
+     - 1
+     - the write cycle of a COMMIT in the cycle of a tagged start of frame,
+       with a count that would change the judgement of its tag
+     - ``meet_bad_tag_commit_at_sof``
+   * - ``c_read_write_same_cycle``
+     - 1
+     - a read that samples a register in the write cycle of a write to it
+     - ``meet_read_write_register``

@@ -35,11 +35,20 @@ module dpl_hdr_cover (
     input logic        s_axil_wready,
     input logic [31:0] s_axil_wdata,
     input logic [ 3:0] s_axil_wstrb,
+    input logic        s_axil_arvalid,
+    input logic        s_axil_arready,
+    input logic [ 7:0] s_axil_araddr,
 
     input logic irq,
 
     // The front end handles a start of frame in this cycle
     input logic fe_sof_take,
+
+    // Head of the front end's input slice and its removal, admitted or dropped
+    input logic fe_in_valid,
+    input logic fe_in_sof,
+    input logic fe_in_ready,
+    input logic fe_state_take,
 
     // Frame tags and restart causes, as the front-end checker derives them
     input logic       expo_counted,
@@ -82,10 +91,14 @@ module dpl_hdr_cover (
   localparam logic [7:0] COMMIT_ADDR = 8'h0C;
   localparam OUTSTANDING_W = 6;
 
-  // Tell the harness the cycle of every start of frame handled
+  // Tell the harness the cycle of every start of frame handled, and of every one dropped at the head
+  // of the slice, which only a disabled front end does
   import "DPI-C" function void dpl_hdr_cover_sof_take();
+  import "DPI-C" function void dpl_hdr_cover_sof_drop();
   always @(posedge aclk) begin
     if (aresetn && fe_sof_take) dpl_hdr_cover_sof_take();
+    if (aresetn && fe_in_valid && fe_in_sof && fe_in_ready && !fe_state_take)
+      dpl_hdr_cover_sof_drop();
   end
 
   // Find the cycle in which a COMMIT write is taken, the later of its aw and w transfers
@@ -353,6 +366,100 @@ module dpl_hdr_cover (
   c_irq :
   cover property ($rose(irq));
 
+  // Requests that meet in one cycle
+  localparam logic [7:0] CTRL_ADDR = 8'h08;
+  localparam logic [7:0] EXPO_ADDR = 8'h54;
+  localparam logic [7:0] SHADOW_FIRST = 8'h40;
+  localparam logic [7:0] SHADOW_LAST = 8'hBC;
+
+  // Carry each register write to its write cycle, the cycle after the later of its transfers
+  logic [ 7:0] aw_address;
+  logic [31:0] w_data;
+  logic [ 3:0] w_strobe;
+  logic        write_cycle;
+  logic [ 7:0] write_address;
+  logic [31:0] write_data;
+  logic [ 3:0] write_strobe;
+
+  always_ff @(posedge aclk) begin
+    if (aw_fire) aw_address <= s_axil_awaddr;
+    if (w_fire) begin
+      w_data   <= s_axil_wdata;
+      w_strobe <= s_axil_wstrb;
+    end
+    if (write_taken) begin
+      write_address <= aw_fire ? s_axil_awaddr : aw_address;
+      write_data    <= w_fire ? s_axil_wdata : w_data;
+      write_strobe  <= w_fire ? s_axil_wstrb : w_strobe;
+    end
+  end
+
+  always_ff @(posedge aclk) begin
+    if (!aresetn) write_cycle <= 1'b0;
+    else write_cycle <= write_taken;
+  end
+
+  // Find the cycle in which a read samples its register, the cycle after its ar transfer
+  wire        read_fire = s_axil_arvalid && s_axil_arready;
+  logic       read_sample;
+  logic [7:0] read_address;
+
+  always_ff @(posedge aclk) begin
+    if (!aresetn) read_sample <= 1'b0;
+    else read_sample <= read_fire;
+    if (read_fire) read_address <= s_axil_araddr;
+  end
+
+  // Follow CTRL.ENABLE, the pending commit and the exposure counts as the writes set them
+  wire shadow_write = write_cycle && write_address >= SHADOW_FIRST && write_address <= SHADOW_LAST &&
+      write_address[1:0] == 2'b00;
+  wire ctrl_write = write_cycle && write_address == CTRL_ADDR && write_strobe[0];
+  wire count_write = write_cycle && write_address == EXPO_ADDR && write_strobe[0];
+  logic enable_set;
+  logic commit_pending;
+  logic [2:0] count_written;
+  int count_before;
+
+  always_ff @(posedge aclk) begin
+    if (!aresetn) begin
+      enable_set     <= 1'b0;
+      commit_pending <= 1'b0;
+      count_written  <= 3'd1;
+      count_before   <= 1;
+    end else begin
+      if (ctrl_write) enable_set <= write_data[0];
+      if (commit_before) commit_pending <= 1'b1;
+      else if (fe_sof_take) commit_pending <= 1'b0;
+      if (count_write) count_written <= write_data[2:0];
+      if (fe_sof_take) count_before <= expo_count_acting;
+    end
+  end
+
+  // A tag that one of the two counts calls bad and the other good
+  int count_shadow;
+
+  always_comb begin
+    count_shadow = int'(count_written);
+    if (count_shadow == 0) count_shadow = 1;
+    if (count_shadow > 4) count_shadow = 4;
+  end
+
+  wire tag_count_decides = !expo_counted && (int'(in_tag) >= count_before) != (int'(in_tag) >= count_shadow);
+  wire tag_commit_decides = !expo_counted && (int'(in_tag) >= count_before) != tag_bad;
+
+  c_shadow_write_sof_same_cycle :
+  cover property (shadow_write && fe_sof_take && commit_pending);
+  c_disable_sof_same_cycle :
+  cover property (ctrl_write && !write_data[0] && enable_set && fe_sof_take);
+  c_enable_sof_head_same_cycle :
+  cover property (ctrl_write && write_data[0] && !enable_set && fe_in_valid && fe_in_sof);
+  c_tag_commit_taken :
+  cover property (fe_sof_take && commit_pending && tag_commit_decides);
+  c_tag_commit_same_cycle :
+  cover property (commit_before && fe_sof_take && !commit_pending && tag_count_decides);
+  c_read_write_same_cycle :
+  cover property (read_sample && write_cycle && read_address == write_address);
+
 endmodule
 
 bind dpl_hdr_top dpl_hdr_cover u_hdr_cover (
@@ -384,8 +491,15 @@ bind dpl_hdr_top dpl_hdr_cover u_hdr_cover (
     .s_axil_wready      (s_axil_wready),
     .s_axil_wdata       (s_axil_wdata),
     .s_axil_wstrb       (s_axil_wstrb),
+    .s_axil_arvalid     (s_axil_arvalid),
+    .s_axil_arready     (s_axil_arready),
+    .s_axil_araddr      (s_axil_araddr),
     .irq                (irq),
     .fe_sof_take        (fe_sof_take),
+    .fe_in_valid        (u_fe.u_fe_checker.in_valid),
+    .fe_in_sof          (u_fe.u_fe_checker.in_sof),
+    .fe_in_ready        (u_fe.u_fe_checker.in_ready),
+    .fe_state_take      (u_fe.u_fe_checker.state_take),
     .expo_counted       (u_fe.u_fe_checker.nxt_expo_counted),
     .expo_count         (u_fe.u_fe_checker.nxt_expo_count),
     .expo_count_acting  (u_fe.u_fe_checker.count),

@@ -55,6 +55,10 @@ void dpl_hdr_cover_sof_take() {
   if (g_bench) g_bench->sof_taken();
 }
 
+void dpl_hdr_cover_sof_drop() {
+  if (g_bench) g_bench->sof_dropped();
+}
+
 HdrBench::HdrBench(const HdrOptions& options, VerilatedContext* context)
     : options_(options), context_(context), top_(new Vdpl_hdr_tb(context)),
       source_(hdr_source_options(options), [this](uint32_t frame, uint32_t width, uint32_t height) {
@@ -143,6 +147,7 @@ HdrBench::HdrBench(const HdrOptions& options, VerilatedContext* context)
   source_.set_hold(true);
   measure_latency_ = options.fault == CpdFault::none && options.event == HdrEvent::none &&
                      options.reset == HdrReset::none && options.out_enable;
+  track_drops_ = options.event == HdrEvent::disable_sweep || options.event == HdrEvent::enable_sweep;
 }
 
 HdrBench::~HdrBench() {
@@ -184,6 +189,8 @@ void HdrBench::abort_run(const char* format, ...) {
 // Scenes and tags
 
 uint32_t HdrBench::tag_of(uint32_t frame) const {
+  const auto chosen = tag_override_.find(frame);
+  if (chosen != tag_override_.end()) return chosen->second;
   const uint32_t count = source_set_.count();
   if (options_.event == HdrEvent::err_sweep) return count;
   if (options_.bad_tag_frame >= 0 && frame == static_cast<uint32_t>(options_.bad_tag_frame)) return count;
@@ -211,6 +218,8 @@ void HdrBench::report_scope() {
 // Clock
 
 void HdrBench::sof_taken() { ++takes_now_; }
+
+void HdrBench::sof_dropped() { ++drops_now_; }
 
 void HdrBench::drive_output_ready() {
   // Draw ready each cycle, with a long stall every few stall lengths
@@ -376,9 +385,17 @@ void HdrBench::tick() {
   context_->timeInc(1);
   ++cycle_;
 
-  if (reset_n_) after_edge(in_fire, in_beat, tag, out_fire, seen, master);
-  else takes_now_ = 0;
+  if (reset_n_) {
+    after_edge(in_fire, in_beat, tag, out_fire, seen, master);
+  } else {
+    takes_now_ = 0;
+    drops_now_ = 0;
+  }
   source_.step(reset_n_ && in_fire);
+  if (hold_after_sof_ && source_.presenting() && source_.beat().sof) {
+    source_.set_hold(true);
+    hold_after_sof_ = false;
+  }
   check_irq_window();
 
   if (context_->gotError() || context_->gotFinish()) abort_run("an assertion failed");
@@ -429,10 +446,17 @@ void HdrBench::after_edge(bool in_fire, const CpdInBeat& in_beat, uint32_t in_ta
   if (write_now && taken.awaddr == DPL_HDR_ERR) model_.clear_err(taken.wdata & strobe_mask(taken.wstrb));
   if (takes_now_ > 0) {
     if (takes_now_ > 1) fail("the front end handled %u starts of frame in one cycle", takes_now_);
+    if (!enabled_) fail("the front end handled a start of frame while CTRL.ENABLE is 0");
     takes_now_ = 0;
     ++takes_total_;
     last_take_cycle_ = now;
     release_deferred();
+  }
+  if (drops_now_ > 0) {
+    drops_now_ = 0;
+    ++drops_total_;
+    last_drop_cycle_ = now;
+    if (track_drops_) drop_deferred();
   }
   if (in_fire) {
     last_progress_ = cycle_;
@@ -475,8 +499,9 @@ void HdrBench::apply_register_write(const PendingWrite& write) {
     out_enabled_ = control & DPL_HDR_CTRL_OUT_ENABLE;
     model_.set_ctrl(control);
 
-    // A start of frame still waiting in the slice is dropped by a disabled front end
-    if (!enabled_) release_deferred();
+    // A start of frame still waiting in the slice is dropped by a disabled front end, now or, when the
+    // harness follows the drops, once it reaches the head of the slice
+    if (!enabled_ && !track_drops_) release_deferred();
   }
 }
 
@@ -486,9 +511,9 @@ void HdrBench::on_input(const TakenBeat& taken) {
     deferred_.push_back(taken);
     return;
   }
-  if (taken.beat.sof && enabled_) {
+  if (taken.beat.sof && (enabled_ || track_drops_)) {
     // An early start of frame, or one after a long last line, records its codes when it arrives
-    model_.sof_seen();
+    if (enabled_) model_.sof_seen();
     deferred_.push_back(taken);
     return;
   }
@@ -505,6 +530,21 @@ void HdrBench::release_deferred() {
     deferred_.pop_front();
   }
   while (!deferred_.empty() && !(deferred_.front().beat.sof && enabled_)) {
+    feed(deferred_.front());
+    deferred_.pop_front();
+  }
+}
+
+void HdrBench::drop_deferred() {
+  // Give the model the dropped start of frame, unless the harness still has the block enabled
+  if (deferred_.empty() || !deferred_.front().beat.sof) {
+    fail("the front end dropped a start of frame that it had already handled (%zu beats held)", deferred_.size());
+    return;
+  }
+  if (enabled_) fail("the front end dropped a start of frame while CTRL.ENABLE is 1");
+  else feed(deferred_.front());
+  deferred_.pop_front();
+  while (!deferred_.empty() && !deferred_.front().beat.sof) {
     feed(deferred_.front());
     deferred_.pop_front();
   }
@@ -988,6 +1028,7 @@ void HdrBench::reset_block(uint32_t cycles) {
   write_ready_ = false;
   deferred_.clear();
   takes_now_ = 0;
+  drops_now_ = 0;
   want_.clear();
   seen_.clear();
   frames_.clear();
@@ -1342,17 +1383,16 @@ void HdrBench::events() {
     do_reset();
     return;
   }
-  if (options_.event == HdrEvent::commit_sweep) {
-    sweep_commit();
-    return;
-  }
-  if (options_.event == HdrEvent::err_sweep) {
-    sweep_err();
-    return;
-  }
-  if (options_.event == HdrEvent::second_commit_sweep) {
-    sweep_second_commit();
-    return;
+  switch (options_.event) {
+    case HdrEvent::commit_sweep: sweep_commit(); return;
+    case HdrEvent::err_sweep: sweep_err(); return;
+    case HdrEvent::second_commit_sweep: sweep_second_commit(); return;
+    case HdrEvent::shadow_sweep: sweep_shadow(); return;
+    case HdrEvent::disable_sweep:
+    case HdrEvent::enable_sweep: sweep_enable(); return;
+    case HdrEvent::tag_commit_sweep: sweep_tag_commit(); return;
+    case HdrEvent::read_write_sweep: return;
+    default: break;
   }
   if (event_done_ || (options_.event == HdrEvent::none && options_.reset == HdrReset::none)) return;
 
@@ -1623,6 +1663,7 @@ int HdrBench::run() {
     report_scope();
     reset_block(options_.reset_cycles ? options_.reset_cycles : static_cast<uint32_t>(random_.range(2, 8)));
     check_registers();
+    if (options_.event == HdrEvent::read_write_sweep) sweep_read_write();
     program(source_set_);
     commit(source_set_, "of the first configuration");
     if (options_.event != HdrEvent::enable_mid) set_ctrl(true, options_.out_enable);

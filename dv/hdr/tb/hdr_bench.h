@@ -34,8 +34,10 @@ class HdrBench {
   // Run the whole test; returns the process exit code
   int run();
 
-  // Called by the cover module in the cycle in which the front end handles a start of frame
+  // Called by the cover module in the cycle in which the front end handles a start of frame, and in
+  // the cycle in which it drops one from the head of its input slice
   void sof_taken();
+  void sof_dropped();
 
  private:
   struct ControlPins {
@@ -131,6 +133,7 @@ class HdrBench {
   void on_input(const TakenBeat& taken);
   void feed(const TakenBeat& taken);
   void release_deferred();
+  void drop_deferred();
   void take_results();
   void compare();
   void compare_beat(const WantBeat& want, const SeenBeat& seen);
@@ -178,6 +181,15 @@ class HdrBench {
   void sweep_err();
   void sweep_second_commit();
   void follow_second_commit();
+  bool sweep_wait_head(uint64_t takes, uint64_t drops, uint64_t release);
+  int64_t sweep_place_commit(int offset);
+  void sweep_follow();
+  void follow_enabled();
+  void check_frame_count(const char* when);
+  void sweep_shadow();
+  void sweep_enable();
+  void sweep_tag_commit();
+  void sweep_read_write();
   void report_sweep();
   void do_reset();
   uint32_t tag_of(uint32_t frame) const;
@@ -232,6 +244,12 @@ class HdrBench {
   uint64_t last_take_cycle_ = 0;
   std::deque<TakenBeat> deferred_;
   uint64_t release_at_ = 0;
+
+  // Start-of-frame beats dropped by a disabled front end, which the enable sweeps follow
+  bool track_drops_ = false;
+  uint32_t drops_now_ = 0;
+  uint64_t drops_total_ = 0;
+  uint64_t last_drop_cycle_ = 0;
 
   // Frames of the model and the output port
   std::map<uint64_t, FrameTrack> frames_;
@@ -291,6 +309,8 @@ class HdrBench {
   bool follow_takes_ = false;
   int64_t follow_offset_ = 0;
   std::map<int64_t, std::string> sweep_outcomes_;
+  bool hold_after_sof_ = false;
+  std::map<uint32_t, uint32_t> tag_override_;  // source frame: tag
 
   // Measurements
   bool measure_latency_ = false;

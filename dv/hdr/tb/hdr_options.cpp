@@ -80,6 +80,16 @@ bool parse_shot(const std::string& text, HdrErrorShot& shot) {
   return true;
 }
 
+// The sweep that an option names, or none
+HdrEvent sweep_named(const std::string& name) {
+  const HdrEvent kSweeps[] = {HdrEvent::commit_sweep,     HdrEvent::err_sweep,       HdrEvent::second_commit_sweep,
+                              HdrEvent::shadow_sweep,     HdrEvent::disable_sweep,   HdrEvent::enable_sweep,
+                              HdrEvent::tag_commit_sweep, HdrEvent::read_write_sweep};
+  for (HdrEvent sweep : kSweeps)
+    if (name == std::string("--") + hdr_event_name(sweep)) return sweep;
+  return HdrEvent::none;
+}
+
 uint32_t full_scale(uint32_t bits_code) { return bits_code == 0 ? 255 : bits_code == 1 ? 1023 : 4095; }
 
 uint32_t clamped_width(uint32_t width) {
@@ -143,6 +153,12 @@ std::string contradiction(const HdrOptions& options) {
   if (options.event == HdrEvent::err_sweep && (options.counted || count == 4 || options.bad_tag_frame >= 0 ||
                                                options.lose_frame >= 0))
     return "--err-sweep gives every frame a bad tag; give --tagged, --expo-count 1 to 3 and no other tag option";
+  if (options.event == HdrEvent::tag_commit_sweep &&
+      (options.counted || (count != 2 && count != 3) || options.bad_tag_frame >= 0 || options.lose_frame >= 0))
+    return "--tag-commit-sweep moves the count between 2 and 3 under tag 2; give --tagged, --expo-count 2 or 3 and no "
+           "other tag option";
+  if (options.event == HdrEvent::shadow_sweep && !options.out_enable)
+    return "--shadow-sweep places a write of OUT, which only the output shows; leave the output on";
   if (!options.stall_channel.empty() && options.stall_channel != "ar" && options.stall_channel != "r" &&
       options.stall_channel != "aw" && options.stall_channel != "w" && options.stall_channel != "b")
     return "--mem-stall takes ar, r, aw, w or b";
@@ -192,6 +208,11 @@ const char* hdr_event_name(HdrEvent event) {
     case HdrEvent::commit_sweep: return "commit-sweep";
     case HdrEvent::err_sweep: return "err-sweep";
     case HdrEvent::second_commit_sweep: return "second-commit-sweep";
+    case HdrEvent::shadow_sweep: return "shadow-sweep";
+    case HdrEvent::disable_sweep: return "disable-sweep";
+    case HdrEvent::enable_sweep: return "enable-sweep";
+    case HdrEvent::tag_commit_sweep: return "tag-commit-sweep";
+    case HdrEvent::read_write_sweep: return "read-write-sweep";
     case HdrEvent::disable_mid: return "disable-mid";
     case HdrEvent::enable_mid: return "enable-mid";
     case HdrEvent::out_toggle: return "out-toggle";
@@ -329,14 +350,8 @@ bool hdr_parse_options(int argc, char** argv, HdrOptions& options) {
     } else if (name == "--commit") {
       options.event = HdrEvent::commit;
       options.commit_kind = value;
-    } else if (name == "--commit-sweep") {
-      options.event = HdrEvent::commit_sweep;
-      good = to_uint(value, options.sweep) && options.sweep >= 1;
-    } else if (name == "--err-sweep") {
-      options.event = HdrEvent::err_sweep;
-      good = to_uint(value, options.sweep) && options.sweep >= 1;
-    } else if (name == "--second-commit-sweep") {
-      options.event = HdrEvent::second_commit_sweep;
+    } else if (sweep_named(name) != HdrEvent::none) {
+      options.event = sweep_named(name);
       good = to_uint(value, options.sweep) && options.sweep >= 1;
     } else if (name == "--event-frame") good = to_uint(value, options.event_frame);
     else if (name == "--out-off-frames")

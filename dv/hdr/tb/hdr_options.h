@@ -18,6 +18,11 @@ enum class HdrEvent {
   commit_sweep,         // COMMIT written over a window of cycles around each start of frame
   err_sweep,            // ERR cleared over a window of cycles around each bad tag
   second_commit_sweep,  // a second COMMIT over a window around each start of frame that takes the first
+  shadow_sweep,         // OUT written over a window around each start of frame that takes a commit
+  disable_sweep,        // ENABLE cleared over a window around each start of frame
+  enable_sweep,         // ENABLE set over a window around each start of frame at the head of the slice
+  tag_commit_sweep,     // a COMMIT of a new count over a window around each start of frame whose tag it judges
+  read_write_sweep,     // a register write over a window around a read of the same register
   disable_mid,          // ENABLE cleared in the middle of a frame
   enable_mid,           // ENABLE set while a frame is on the bus
   out_toggle,           // OUT_ENABLE flipped in the middle of a frame
@@ -114,8 +119,11 @@ struct HdrOptions {
   std::string refusal;
   std::vector<std::string> notes;
 
+  // Sweeps timed from the start of frame that the source releases
   bool sweep_event() const {
-    return event == HdrEvent::commit_sweep || event == HdrEvent::err_sweep || event == HdrEvent::second_commit_sweep;
+    return event == HdrEvent::commit_sweep || event == HdrEvent::err_sweep || event == HdrEvent::second_commit_sweep ||
+           event == HdrEvent::shadow_sweep || event == HdrEvent::disable_sweep || event == HdrEvent::enable_sweep ||
+           event == HdrEvent::tag_commit_sweep;
   }
 };
 
