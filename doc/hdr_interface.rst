@@ -715,7 +715,7 @@ Requests that meet
 ------------------
 
 The last column names the case of ``dv/hdr/tests/suite.txt`` that runs the
-row, or none. Where it says the cycle is not placed, the case runs both
+row. Where it says the cycle is not placed, the case runs both
 requests close together but no case puts them into one cycle on purpose.
 
 .. list-table::
@@ -732,7 +732,7 @@ requests close together but no case puts them into one cycle on purpose.
        pending)
    * - shadow register write cycle and the start of frame handled
      - the frame does not see the write
-     - none
+     - ``meet_shadow_write_at_sof`` (``OUT``, a commit pending)
    * - ``COMMIT`` pending and an early start of frame
      - the cut-short frame is padded with its own set, then the start of frame is handled and
        the new frame takes the committed set (a restart frame if the geometry or the state
@@ -745,11 +745,11 @@ requests close together but no case puts them into one cycle on purpose.
    * - ``CTRL.ENABLE`` cleared and the start of frame handled
      - the frame takes the start-of-frame beat as its first beat and is then completed with pad
        beats
-     - none
+     - ``meet_disable_at_sof``
    * - ``CTRL.ENABLE`` set and a start-of-frame beat at the head of the slice
      - the write acts from the next cycle, so the beat is dropped and the block waits for the
        next start of frame
-     - none
+     - ``meet_enable_at_sof_head``
    * - ``CTRL.OUT_ENABLE`` written in the middle of a frame
      - the frame keeps the output enable that it took; the next frame handled takes the new one
      - ``out_toggle_mid``
@@ -762,7 +762,7 @@ requests close together but no case puts them into one cycle on purpose.
      - ``write_error_last_burst``
    * - bad tag and a pending commit
      - the frame takes the commit, and its tag is judged against the committed count
-     - none
+     - ``meet_bad_tag_commit_at_sof``
    * - bad tag in a restart frame
      - the frame is a pass frame that starts from no estimate, so it writes V = 0, C = 0, B = 0
      - ``tag_bad_restart``
@@ -778,7 +778,7 @@ requests close together but no case puts them into one cycle on purpose.
      - ``meet_err_clear_at_event``
    * - read and write of one register
      - the read returns the value before the write
-     - none
+     - ``meet_read_write_register``
    * - AXI4-Lite read and write
      - independent; the block takes one read and one write at a time, and
        ``aw`` and ``w`` can come in either order
