@@ -188,11 +188,11 @@ module dpl_dms (
       super_reg       <= act_dms == `DPL_DMS_SUPER;
       edge_reg        <= act_dms == `DPL_DMS_EDGE;
       ratio_reg       <= act_dms_ratio;
-      half_reg        <= (act_dms == `DPL_DMS_SUPER) && act_half;
-      short_flush_reg <= (act_dms == `DPL_DMS_SUPER) && act_half && !act_height[0];
+      half_reg        <= act_half;
+      short_flush_reg <= act_half && !act_height[0];
 
       // Half resolution ends on the last even center row, and edge mode a line late
-      if ((act_dms == `DPL_DMS_SUPER) && act_half && !act_height[0]) begin
+      if (act_half && !act_height[0]) begin
         last_row_reg <= act_height - 1'b1;
       end else if (act_dms == `DPL_DMS_EDGE) begin
         last_row_reg <= act_height + 1'b1;

@@ -616,6 +616,7 @@ module dpl_reg_cfg (
   assign {nxt_width, nxt_height, nxt_x0, nxt_y0} = nxt_geom_reg;
 
   // Unpack the active set
+  wire                      active_half;
   wire [  SLOTS*BASE_W-1:0] active_base;
   wire [SLOTS*STRIDE_W-1:0] active_stride;
   wire [ SLOTS*PITCH_W-1:0] active_pitch;
@@ -628,7 +629,7 @@ module dpl_reg_cfg (
     act_bits,
     act_layout,
     act_dms,
-    act_half,
+    active_half,
     act_black,
     act_cal_knots_x,
     act_cal_knots_y,
@@ -653,6 +654,10 @@ module dpl_reg_cfg (
     active_stride,
     active_pitch
   } = active_reg;
+
+  // Decode half resolution for every unit, because HALF acts in superpixel
+  // mode only and reads back as written
+  assign act_half = active_half && (act_dms == `DPL_DMS_SUPER);
 
   genvar active_slot;
   generate
