@@ -424,7 +424,10 @@ module dpl_fe_seq (
       tail_beats_reg <= tail_beats_next;
       fe_frame_start <= emit && emit_first;
       fe_err <= err_next;
-      fe_idle          <= (state_next == ST_WAIT) && (in_flight_reg == 2'd0) &&
+      // A frame is closed once its last beat has left, also while the excess
+      // of its last line is still being dropped
+      fe_idle          <= ((state_next == ST_WAIT) ||
+          ((state_next == ST_EXCESS) && excess_final_next)) && (in_flight_reg == 2'd0) &&
           (tail_left_next == {BEAT_W{1'b0}}) && !fe_frame_start && !(emit && emit_first);
       m_valid <= emit;
       m_walk <= walk;
