@@ -1003,8 +1003,8 @@ strobes.
    * - 0x038
      - ``VERSION``
      - RO
-     - 0x00010001
-     - 15:0 MINOR, 31:16 MAJOR (release 1.1)
+     - 0x00010002
+     - 15:0 MINOR, 31:16 MAJOR (release 1.2)
    * - 0x040
      - ``GEOM_SIZE``
      - S

@@ -14,7 +14,7 @@
 namespace {
 
 const uint32_t kControlTimeout = 20000;
-const uint32_t kRelease = 0x00010001u;
+const uint32_t kRelease = 0x00010002u;
 const uint32_t kRespOkay = 0;
 const uint32_t kRespSlverr = 2;
 // A table write is answered by the fourth cycle after its address and data are both taken
