@@ -394,18 +394,18 @@ least once, and the suite case named is one that reaches it.
      - 1
      - ``STATUS.FRAME`` counts a frame done
      - every case
-   * - ``c_commit_sof_same_cycle``
+   * - ``c_commit_acts_at_sof``
      - 1
-     - a ``COMMIT`` write taken in the cycle in which the front end handles a
-       start of frame
+     - a ``COMMIT`` write acts in the cycle in which the front end handles a
+       start of frame (its transfer is in the cycle before)
      - ``commit_sweep``
-   * - ``c_commit_cycle_before_sof``
+   * - ``c_commit_acts_cycle_after_sof``
      - 1
-     - a ``COMMIT`` write taken in the cycle before
+     - a ``COMMIT`` write acts in the cycle after
      - ``commit_sweep``
-   * - ``c_commit_cycle_after_sof``
+   * - ``c_commit_acts_two_after_sof``
      - 1
-     - a ``COMMIT`` write taken in the cycle after
+     - a ``COMMIT`` write acts two cycles after
      - ``commit_sweep``
    * - ``c_tag``
      - 4

@@ -213,11 +213,12 @@ module dpl_hdr_cover (
   // COMMIT around the start of frame
   c_sof_take :
   cover property (fe_sof_take);
-  c_commit_sof_same_cycle :
-  cover property (commit_write && fe_sof_take);
-  c_commit_cycle_before_sof :
+  // A COMMIT acts in the cycle after its transfer
+  c_commit_acts_at_sof :
   cover property (commit_before && fe_sof_take);
-  c_commit_cycle_after_sof :
+  c_commit_acts_cycle_after_sof :
+  cover property (commit_write && fe_sof_take);
+  c_commit_acts_two_after_sof :
   cover property (commit_write && sof_before);
 
   // Exposure index of each frame
