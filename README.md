@@ -576,12 +576,6 @@ hang in the specified range of operation.
   whole table must then be loaded again, so firmware polls the busy bit and
   the writable-bank field before a load. The defect list stays busy by the
   same rule, although the older frame's walk has already ended.
-- No case places a table write whose decision cycle meets the last frame
-  that uses its bank leaving, a `STATUS` read with a frame leaving in its
-  sampling cycle, a W1C write other than `COMMIT_TAKEN` in the cycle of its
-  event, or a W1C write that clears the last `ERR` bit as a new error
-  comes. The specification's "Requests that meet" table names the case
-  that runs each other row.
 - No case changes the enabled planes while an older frame drains under slow
   memory. The space signal counts every plane FIFO, and the FIFO overflow
   assertion runs in every case.
@@ -691,13 +685,11 @@ hang in the specified range of operation.
   vertical blanking. No target applies at that width.
 - HDR merge and temporal denoiser: `FRAME_COUNT` never wraps in a case, for
   the reason given for the color-polarization demosaic.
-- HDR merge and temporal denoiser: three cover points of the unit checkers
-  are not reached by any case, with their reasons in
-  `dv/hdr/coverage/unreached.txt`: a W1C write to `ERR` in the cycle of an
-  error, a second COMMIT in the cycle of a start of frame while one is
-  pending, and a frame end at the head of the output FIFO while output-off
-  frames are still released behind an earlier one. Every cover point of the
-  test plan is hit.
+- HDR merge and temporal denoiser: one cover point of the unit checkers is
+  not reached by any case, with its reason in
+  `dv/hdr/coverage/unreached.txt`: a frame end at the head of the output
+  FIFO while output-off frames are still released behind an earlier one.
+  Every cover point of the test plan is hit.
 - HDR merge and temporal denoiser: mutant runs build each mutant's harness
   from the live `dv/` sources, so a run while the testbench is being edited
   can build a broken harness and count its crash as a kill. The recorded
