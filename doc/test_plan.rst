@@ -170,8 +170,10 @@ The W1C cases (``--meet geom``, ``dma``, ``done`` and ``overrun``) place a
 write to ``ERR``, ``IRQ_STATUS`` or ``STATUS`` in each cycle from three
 before to three after the event that sets its bit. For a geometry code the
 harness bends a frame, holds the source before the beat that records the
-code and lets that beat in alone, and the event is the cycle in which the
-front end takes it. For an error response, the last response of a frame
+code and lets that beat in alone. The event is the cycle in which the
+front end takes that beat, or for codes 3 and 4 the cycle in which the
+beat first stands at the head of the front end's input slice, and the
+probe reports both. For an error response, the last response of a frame
 and a statistics overrun, the memory model holds the response or the
 source holds the frame's last beat. The event is then the cycle in which
 the block records the error, raises ``FRAME_DONE`` or its statistics unit

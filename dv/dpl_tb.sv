@@ -58,6 +58,7 @@ module dpl_tb (
     output wire                          probe_frame_leave,
 
     // Events that set W1C bits, from the cover module's clear probe and likewise undriven without checkers
+    output wire                          probe_beat_at_head,
     output wire                          probe_beat_handled,
     output wire                          probe_geom_err,
     output wire                          probe_dma_err,

@@ -380,12 +380,14 @@ bind dpl_tb dpl_probe_leave u_probe_leave (
 
 // Hand the events that set W1C bits to the testbench top
 module dpl_clear_probe (
+    input  wire       beat_at_head,
     input  wire       beat_handled,
     input  wire       geom_err,
     input  wire       dma_err,
     input  wire       sts_frame_end,
     input  wire       sts_overrun,
     input  wire [3:0] irq_set,
+    output wire       probe_beat_at_head,
     output wire       probe_beat_handled,
     output wire       probe_geom_err,
     output wire       probe_dma_err,
@@ -394,6 +396,7 @@ module dpl_clear_probe (
     output wire [3:0] probe_irq_set
 );
 
+  assign probe_beat_at_head  = beat_at_head;
   assign probe_beat_handled  = beat_handled;
   assign probe_geom_err      = geom_err;
   assign probe_dma_err       = dma_err;
@@ -404,12 +407,14 @@ module dpl_clear_probe (
 endmodule
 
 bind dpl_tb dpl_clear_probe u_clear_probe (
+    .beat_at_head       (u_dut.u_fe.in_valid),
     .beat_handled       (u_dut.u_fe.in_valid && u_dut.u_fe.in_ready),
     .geom_err           (|u_dut.fe_err),
     .dma_err            (u_dut.dma_err),
     .sts_frame_end      (u_dut.pol_valid && u_dut.pol_eof),
     .sts_overrun        (u_dut.sts_overrun),
     .irq_set            (u_dut.u_reg.irq_set),
+    .probe_beat_at_head (probe_beat_at_head),
     .probe_beat_handled (probe_beat_handled),
     .probe_geom_err     (probe_geom_err),
     .probe_dma_err      (probe_dma_err),

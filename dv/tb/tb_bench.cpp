@@ -196,6 +196,7 @@ void Bench::tick() {
   probe_sof_handled_ = top.probe_sof_handled;
   probe_write_ = top.probe_reg_write;
   probe_leave_ = top.probe_frame_leave;
+  probe_beat_at_head_ = top.probe_beat_at_head;
   probe_beat_handled_ = top.probe_beat_handled;
   probe_geom_err_ = top.probe_geom_err;
   probe_dma_err_ = top.probe_dma_err;

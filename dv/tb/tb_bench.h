@@ -297,6 +297,7 @@ class Bench {
   uint64_t leave_cycle_ = 0;
   int64_t leave_delay_ = 0;
   // W1C writes against their events
+  bool probe_beat_at_head_ = false;
   bool probe_beat_handled_ = false;
   bool probe_geom_err_ = false;
   bool probe_dma_err_ = false;
@@ -305,6 +306,8 @@ class Bench {
   uint32_t probe_irq_set_ = 0;
   uint64_t beats_taken_ = 0;
   uint64_t beats_handled_ = 0;
+  bool head_waiting_ = false;
+  std::vector<uint64_t> seen_cycles_;
   std::vector<uint64_t> handled_cycles_;
   uint64_t geom_err_cycle_ = 0;
   uint64_t dma_err_cycle_ = 0;

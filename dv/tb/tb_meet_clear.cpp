@@ -22,7 +22,7 @@ const uint32_t kOffsets = 7;
 struct GeomStep {
   uint32_t code;
   Fault fault;
-  bool at_next_sof;    // recorded by the start of frame after the bent frame
+  bool at_next_sof;    // recorded by the start of frame after the bent frame, when the front end first sees it
   bool on_next_frame;  // the frame after a clean one is bent
 };
 
@@ -40,6 +40,9 @@ bool Bench::clear_sweep() const {
 
 void Bench::clear_follow(uint64_t now) {
   // Note the cycle of each event that can set a W1C bit
+  // A beat is new at the head of the input slice unless a beat waited there untaken in the cycle before.
+  if (probe_beat_at_head_ && !head_waiting_ && meet_buffering_ && clear_sweep()) seen_cycles_.push_back(now);
+  head_waiting_ = probe_beat_at_head_ && !probe_beat_handled_;
   if (probe_beat_handled_) {
     ++beats_handled_;
     if (meet_buffering_ && clear_sweep()) handled_cycles_.push_back(now);
@@ -180,7 +183,8 @@ void Bench::clear_geom(uint32_t frame) {
     clear_run("the frame before an extra line draining",
               [this]() { return (read(DPL_STATUS) & DPL_STATUS_IDLE) != 0; });
 
-  // Let that beat in alone, with the write placed around the cycle the front end handles it
+  // Let that beat in alone, with the write placed around the cycle the front end first sees it (codes 3 and 4)
+  // or takes it (the other codes)
   const std::string code = "code " + std::to_string(step.code);
   const uint32_t address = to_err ? DPL_ERR : DPL_IRQ_STATUS;
   const uint32_t data = to_err ? kErrAll : DPL_IRQ_GEOM_ERR;
@@ -193,6 +197,7 @@ void Bench::clear_geom(uint32_t frame) {
   const int64_t delay = learned != clear_delay_.end() ? learned->second : 2;
   clear_place(address, data, static_cast<int64_t>(release) + delay + offset);
   meet_beats_.clear();
+  seen_cycles_.clear();
   handled_cycles_.clear();
   meet_buffering_ = true;
   bool presented = false;
@@ -209,9 +214,12 @@ void Bench::clear_geom(uint32_t frame) {
   placed_.active = false;
   meet_buffering_ = false;
   if (placed_.response != kRespOkay) fail("clear of 0x%05x answered with %u", address, placed_.response);
-  if (meet_beats_.size() != 1 || handled_cycles_.size() != 1)
-    fail("%zu beats taken and %zu handled beside the held beat", meet_beats_.size(), handled_cycles_.size());
-  const uint64_t event = handled_cycles_.front();
+  if (meet_beats_.size() != 1 || seen_cycles_.size() != 1 || handled_cycles_.size() != 1)
+    fail("%zu beats taken, %zu seen and %zu handled beside the held beat", meet_beats_.size(), seen_cycles_.size(),
+         handled_cycles_.size());
+  const uint64_t seen = seen_cycles_.empty() ? 0 : seen_cycles_.front();
+  const uint64_t handled = handled_cycles_.front();
+  const uint64_t event = step.at_next_sof ? seen : handled;
   clear_delay_[code] = static_cast<int64_t>(event) - static_cast<int64_t>(release);
   const int64_t met = static_cast<int64_t>(placed_.acts) - static_cast<int64_t>(event);
 
@@ -223,10 +231,10 @@ void Bench::clear_geom(uint32_t frame) {
   video_.set_hold(false);
   if (model_.err_events(step.code) != recorded + 1)
     fail("the model did not record code %u at the held beat after frame %u", step.code, number);
-  note("clear 0x%03x of 0x%05x acts in cycle %llu, the front end handles the beat of code %u in cycle %llu and "
-       "reports a code in cycle %llu (offset %lld)",
-       data, address, static_cast<unsigned long long>(placed_.acts), step.code,
-       static_cast<unsigned long long>(event), static_cast<unsigned long long>(geom_err_cycle_),
+  note("clear 0x%03x of 0x%05x acts in cycle %llu, the front end sees the beat of code %u in cycle %llu, takes it "
+       "in cycle %llu and reports a code in cycle %llu (offset %lld)",
+       data, address, static_cast<unsigned long long>(placed_.acts), step.code, static_cast<unsigned long long>(seen),
+       static_cast<unsigned long long>(handled), static_cast<unsigned long long>(geom_err_cycle_),
        static_cast<long long>(met));
   clear_tally("clear at " + code, met);
   clear_tally(to_err ? "ERR clear" : "GEOM_ERR clear", met);
