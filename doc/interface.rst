@@ -711,10 +711,14 @@ still be offered up to two cycles after the error response. The bursts
 whose AW has not been offered by then are dropped, the rest of its data is discarded,
 the bursts already started are completed, ``ERR.DMA_RESP``, the
 ``DMA_ERR`` interrupt bit and ``DMA_ERR_FRAME`` record it, and the next frame
-starts normally. A frame is done when all its data has reached the DMA and
-every burst it issued has been answered. Then ``STATUS`` takes its number and
-slot, and ``FRAME_DONE`` is raised, also for an aborted frame and for a frame
-with no plane enabled.
+starts normally. The error response is recorded in the second cycle after the
+cycle of its transfer on ``m_axi_b``. A frame is done when all its data has
+reached the DMA and every burst it issued has been answered. Then ``STATUS``
+takes its number and slot, and ``FRAME_DONE`` is raised, also for an aborted
+frame and for a frame with no plane enabled. A frame that waits only for its
+last response is recorded as done in the fifth cycle after the cycle of that
+response's transfer. These two cycles are the events of "Requests that
+meet", and the registers read the new values from the cycle after them.
 
 Configuration and frames
 ------------------------
@@ -896,7 +900,8 @@ statistics are discarded and ``STATUS.STS_OVERRUN`` is set. Writing 1 to
 release and a frame end in the same cycle are taken in that order, so the
 frame publishes. ``STS_INFO`` and ``STATUS.STS_OVERRUN`` show the outcome
 one cycle after the decision, and a window read of a newly published bank
-waits until its last tile has been written. While no bank is published,
+waits until its last tile has been written. The decision cycle is the event
+of ``STS_OVERRUN`` in "Requests that meet". While no bank is published,
 the window reads 0. The
 pipeline never waits for firmware. ``FRAME_DONE`` of a frame is raised only
 after its statistics were published or discarded.

@@ -124,7 +124,8 @@ stands for every case that starts with it.
        that sets its bit: each geometry code in ``ERR`` and ``GEOM_ERR``, an
        error response in ``ERR.DMA_RESP`` and ``DMA_ERR``, ``FRAME_DONE`` and
        ``STATUS.STS_OVERRUN``, with ``ERR`` and ``ERR_FIRST`` checked against
-       the model, also where the write clears the last ``ERR`` bit
+       the model, also where the write clears the last ``ERR`` bit, and
+       ``DMA_ERR_FRAME`` and ``STATUS`` sampled at the same offsets
      - ``meet_err_clear_at_geom_code``, ``meet_err_clear_at_dma_error``,
        ``meet_irq_clear_at_frame_done``, ``meet_overrun_clear_at_event``
      - 
@@ -173,13 +174,18 @@ harness bends a frame, holds the source before the beat that records the
 code and lets that beat in alone. The event is the cycle in which the
 front end takes that beat, or for codes 3 and 4 the cycle in which the
 beat first stands at the head of the front end's input slice, and the
-probe reports both. For an error response, the last response of a frame
-and a statistics overrun, the memory model holds the response or the
-source holds the frame's last beat. The event is then the cycle in which
-the block records the error, raises ``FRAME_DONE`` or its statistics unit
-reports the overrun, because the interface specification ties none of
-these to a port cycle. The model takes a clear before an error of the same
-cycle. A write to ``ERR`` clears every bit, so where a bit was set before
+probe reports both. For an error response and the last response of a
+frame, the memory model holds the response and then lets it go. The event
+is the second or the fifth cycle after its transfer on ``m_axi_b``, as the
+interface specification states, and the case fails if the probe sees the
+block record the error or raise ``FRAME_DONE`` in any other cycle. A read
+of ``DMA_ERR_FRAME`` or ``STATUS`` samples at the same offset as the write
+and must show the new frame only from the cycle after the event. For a
+statistics overrun the source holds the frame's last beat, and the event
+is the cycle in which the statistics unit reports the overrun to the
+register block, taken from the probe, because the decision is internal
+and no port shows its cycle. The model takes a clear before an error of
+the same cycle. A write to ``ERR`` clears every bit, so where a bit was set before
 it, the case also checks the row on the last ``ERR`` bit. ``TABLE_BUSY`` is
 left out, because the block takes one write at a time, so a W1C write acts
 at least two cycles away from the decision of a table write.

@@ -175,6 +175,7 @@ class Bench {
   void clear_hold_at(const std::function<bool(const VideoBeat&)>& target, const char* what);
   void clear_quiet(const char* what, const std::function<bool()>& ready);
   void clear_place(uint32_t address, uint32_t data, int64_t acts);
+  void clear_place_read(uint32_t address, int64_t samples);
   void clear_resync();
   void clear_tally(const std::string& key, int64_t offset);
   void clear_geom(uint32_t frame);

@@ -18,6 +18,10 @@ const uint32_t kErrAll = DPL_ERR_SHORT_LINE | DPL_ERR_LONG_LINE | DPL_ERR_MISSIN
 const int kOffsetLow = -3;
 const uint32_t kOffsets = 7;
 
+// Cycles from a transfer on m_axi_b to the event it causes, as the interface specification states
+const uint64_t kErrorRecordCycles = 2;
+const uint64_t kDoneCycles = 5;
+
 // Geometry codes in the order of the sweep, each with the fault that records it
 struct GeomStep {
   uint32_t code;
@@ -104,6 +108,15 @@ void Bench::clear_place(uint32_t address, uint32_t data, int64_t acts) {
   placed_.address = address;
   placed_.data = data;
   placed_.offer = static_cast<uint64_t>(acts - 1);
+}
+
+void Bench::clear_place_read(uint32_t address, int64_t samples) {
+  // Offer the address in the cycle before the read should sample
+  placed_read_ = PlacedAccess();
+  placed_read_.active = true;
+  placed_read_.is_read = true;
+  placed_read_.address = address;
+  placed_read_.offer = static_cast<uint64_t>(samples - 1);
 }
 
 void Bench::clear_tally(const std::string& key, int64_t offset) { ++clear_offsets_[key][offset]; }
@@ -263,44 +276,59 @@ void Bench::clear_dma(uint32_t frame) {
   video_.stop_before(frame + 1);
   clear_quiet("the error response", [this]() { return memory_.error_sent(); });
 
-  // Let the response go with the write placed around the cycle the block records it
+  // Let the response go, with the write and a read of DMA_ERR_FRAME placed around the stated event
   const std::string key = to_err ? "DMA_RESP clear" : "DMA_ERR clear";
   const uint32_t address = to_err ? DPL_ERR : DPL_IRQ_STATUS;
   const uint32_t data = to_err ? kErrAll : DPL_IRQ_DMA_ERR;
-  uint64_t& recorded = to_err ? dma_err_cycle_ : irq_set_cycle_[2];
   const uint32_t before_bits = model_.err_bits();
   const uint32_t before_first = model_.err_first();
+  const uint32_t aborted_before = read(DPL_DMA_ERR_FRAME);
   const uint64_t release = cycle_ + 4;
-  const auto learned = clear_delay_.find(key);
-  const int64_t delay = learned != clear_delay_.end() ? learned->second : 0;
+  const int64_t aimed = static_cast<int64_t>(release + kErrorRecordCycles) + offset;
   error_cycle_ = 0;
-  recorded = 0;
-  clear_place(address, data, static_cast<int64_t>(release) + delay + offset);
+  dma_err_cycle_ = 0;
+  irq_set_cycle_[2] = 0;
+  clear_place(address, data, aimed);
+  clear_place_read(DPL_DMA_ERR_FRAME, aimed);
   clear_run("a clear placed beside an error response", [&]() {
     if (cycle_ == release) memory_.hold_response = nullptr;
-    return error_cycle_ != 0 && recorded != 0 && placed_.answered && cycle_ > std::max(recorded, placed_.acts) + 2;
+    return error_cycle_ != 0 && dma_err_cycle_ != 0 && irq_set_cycle_[2] != 0 && placed_.answered &&
+           placed_read_.answered && cycle_ > std::max(error_cycle_ + kErrorRecordCycles, placed_.acts) + 2;
   });
   control_ = ControlPins();
   placed_.active = false;
+  placed_read_.active = false;
   memory_.on_error_taken = record;
   if (placed_.response != kRespOkay) fail("clear of 0x%05x answered with %u", address, placed_.response);
-  clear_delay_[key] = static_cast<int64_t>(recorded) - static_cast<int64_t>(release);
-  const int64_t met = static_cast<int64_t>(placed_.acts) - static_cast<int64_t>(recorded);
-  if (recorded < error_cycle_)
-    fail("the error response to frame %u is recorded in cycle %llu, before it is taken in cycle %llu", number,
-         static_cast<unsigned long long>(recorded), static_cast<unsigned long long>(error_cycle_));
+
+  // Count from the response's transfer, and check that the block records it in the stated cycle
+  const uint64_t event = error_cycle_ + kErrorRecordCycles;
+  const int64_t met = static_cast<int64_t>(placed_.acts) - static_cast<int64_t>(event);
+  if (dma_err_cycle_ != event || irq_set_cycle_[2] != event)
+    fail("the error response to frame %u is taken in cycle %llu and recorded in ERR in cycle %llu and in IRQ_STATUS "
+         "in cycle %llu instead of cycle %llu",
+         number, static_cast<unsigned long long>(error_cycle_), static_cast<unsigned long long>(dma_err_cycle_),
+         static_cast<unsigned long long>(irq_set_cycle_[2]), static_cast<unsigned long long>(event));
 
   // Record the error and the clear in the order of their cycles, the clear first when they meet
-  if (to_err && placed_.acts <= recorded) model_.clear_err(data);
+  if (to_err && placed_.acts <= event) model_.clear_err(data);
   model_.note_dma_error(number);
-  if (to_err && placed_.acts > recorded) model_.clear_err(data);
+  if (to_err && placed_.acts > event) model_.clear_err(data);
   note("clear 0x%03x of 0x%05x acts in cycle %llu, the error response to burst %u of frame %u is taken in cycle %llu "
        "and recorded in cycle %llu (offset %lld)",
        data, address, static_cast<unsigned long long>(placed_.acts), burst, number,
-       static_cast<unsigned long long>(error_cycle_), static_cast<unsigned long long>(recorded),
+       static_cast<unsigned long long>(error_cycle_), static_cast<unsigned long long>(dma_err_cycle_),
        static_cast<long long>(met));
   clear_tally(key, met);
   ++meet_offsets_[met];
+
+  // DMA_ERR_FRAME reads the new frame from the cycle after the event
+  const int64_t sampled = static_cast<int64_t>(placed_read_.acts) - static_cast<int64_t>(event);
+  const uint32_t expected = sampled >= 1 ? number : aborted_before;
+  if (placed_read_.read_data != expected)
+    fail("DMA_ERR_FRAME sampled at offset %lld from the error response to frame %u reads %u; expected %u",
+         static_cast<long long>(sampled), number, placed_read_.read_data, expected);
+  clear_tally("DMA_ERR_FRAME read", sampled);
 
   // Check the bit against the row, and ERR, ERR_FIRST and DMA_ERR_FRAME against the model
   const uint32_t aborted = read(DPL_DMA_ERR_FRAME);
@@ -326,25 +354,35 @@ void Bench::clear_done(uint32_t frame) {
     return;
   }
 
-  // Release the responses one a cycle, with the write placed around the cycle the block raises FRAME_DONE
+  // Release the responses one a cycle, with the write and a read of STATUS placed around the stated event
+  const uint32_t done_fields = DPL_STATUS_FRAME_MASK | DPL_STATUS_SLOT_MASK;
+  const uint32_t done_before = read(DPL_STATUS) & done_fields;
   const uint64_t release = cycle_ + 4;
   const uint64_t last = release + waiting - 1;
-  const auto learned = clear_delay_.find("done");
-  const int64_t delay = learned != clear_delay_.end() ? learned->second : 0;
+  const int64_t aimed = static_cast<int64_t>(last + kDoneCycles) + offset;
   irq_set_cycle_[0] = 0;
   uint32_t left = 0;
-  clear_place(DPL_IRQ_STATUS, DPL_IRQ_FRAME_DONE, static_cast<int64_t>(last) + delay + offset);
+  clear_place(DPL_IRQ_STATUS, DPL_IRQ_FRAME_DONE, aimed);
+  clear_place_read(DPL_STATUS, aimed);
   clear_run("a clear placed beside a frame's FRAME_DONE", [&]() {
     if (cycle_ == release) memory_.hold_response = nullptr;
     if (irq_set_cycle_[0] + 1 == cycle_) left = memory_.outstanding();
-    return irq_set_cycle_[0] != 0 && placed_.answered && cycle_ > std::max(irq_set_cycle_[0], placed_.acts) + 2;
+    return irq_set_cycle_[0] != 0 && placed_.answered && placed_read_.answered &&
+           cycle_ > std::max(irq_set_cycle_[0], placed_.acts) + 2;
   });
   control_ = ControlPins();
   placed_.active = false;
+  placed_read_.active = false;
   if (placed_.response != kRespOkay) fail("clear of FRAME_DONE answered with %u", placed_.response);
+
+  // Count from the last response's transfer, and check that the frame is done in the stated cycle
   const uint64_t raised = irq_set_cycle_[0];
-  clear_delay_["done"] = static_cast<int64_t>(raised) - static_cast<int64_t>(response_cycle_);
-  const int64_t met = static_cast<int64_t>(placed_.acts) - static_cast<int64_t>(raised);
+  const uint64_t event = response_cycle_ + kDoneCycles;
+  const int64_t met = static_cast<int64_t>(placed_.acts) - static_cast<int64_t>(event);
+  if (raised != event)
+    fail("FRAME_DONE of frame %u is raised in cycle %llu instead of cycle %llu, after its last response in cycle %llu",
+         number, static_cast<unsigned long long>(raised), static_cast<unsigned long long>(event),
+         static_cast<unsigned long long>(response_cycle_));
   note("clear of FRAME_DONE acts in cycle %llu, the last of %u responses of frame %u is taken in cycle %llu and "
        "FRAME_DONE is raised in cycle %llu (offset %lld)",
        static_cast<unsigned long long>(placed_.acts), waiting, number, static_cast<unsigned long long>(response_cycle_),
@@ -352,6 +390,15 @@ void Bench::clear_done(uint32_t frame) {
   if (left != 0) fail("FRAME_DONE of frame %u raised with %u of its responses still to come", number, left);
   clear_tally("FRAME_DONE clear", met);
   ++meet_offsets_[met];
+
+  // STATUS reads the frame's number and slot from the cycle after the event
+  const uint32_t done_now = number << DPL_STATUS_FRAME_SHIFT | ((number - 1) % 3) << DPL_STATUS_SLOT_SHIFT;
+  const int64_t sampled = static_cast<int64_t>(placed_read_.acts) - static_cast<int64_t>(event);
+  const uint32_t expected = sampled >= 1 ? done_now : done_before;
+  if ((placed_read_.read_data & done_fields) != expected)
+    fail("STATUS sampled at offset %lld from FRAME_DONE of frame %u reads 0x%08x; expected frame and slot 0x%08x",
+         static_cast<long long>(sampled), number, placed_read_.read_data, expected);
+  clear_tally("STATUS read", sampled);
 
   // Check the bit against the row and the done frame in STATUS
   const uint32_t irq = read(DPL_IRQ_STATUS);
