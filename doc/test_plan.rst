@@ -120,6 +120,7 @@ stands for every case that starts with it.
        cycle, ``OKAY`` after it, with the bank's contents read by the frame
        after next, and the busy bits set up to and in the leave cycle
      - ``meet_table_write_at_leave_*``, ``meet_status_read_at_leave``
+     - 
    * - A W1C write placed from three cycles before to three after the event
        that sets its bit: each geometry code in ``ERR`` and ``GEOM_ERR``, an
        error response in ``ERR.DMA_RESP`` and ``DMA_ERR``, ``FRAME_DONE`` and
