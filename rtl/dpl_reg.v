@@ -125,6 +125,7 @@ module dpl_reg (
   localparam AW = `DPL_AXIL_ADDR_W;
   localparam FRAME_W = `DPL_FRAME_W;
   localparam IRQ_W = 4;
+  localparam [IRQ_W-1:0] IRQ_GEOM = {{(IRQ_W - 1) {1'b0}}, 1'b1} << `DPL_REG_IRQ_GEOM_ERR_BIT;
   localparam GEOM_CODES = 6;
   localparam [31:0] STS_BASE = `DPL_REG_STS_WIN;
   localparam STS_SPAN_W = $clog2(256 * `DPL_TILES);
@@ -159,6 +160,7 @@ module dpl_reg (
   reg  [     IRQ_W-1:0] irq_enable_reg;
   reg                   irq_reg;
   reg  [  GEOM_CODES:1] err_geom_reg;
+  reg                   err_empty_reg;
   reg                   err_dma_reg;
   reg                   err_table_reg;
   reg  [`DPL_ERR_W-1:0] err_first_code_reg;
@@ -398,6 +400,23 @@ module dpl_reg (
     end
   end
 
+  // Delay the clears of the geometry bits in ERR and IRQ_STATUS by one cycle.
+  // The front end registers each code, so it arrives here one cycle after the
+  // beat that records it, and the delayed clear meets it in the order of that
+  // beat's cycle. Reads and irq see these bits with the late update applied.
+  reg [GEOM_CODES:1] err_geom_clear_reg;
+  reg                geom_irq_clear_reg;
+
+  always @(posedge aclk) begin
+    if (!aresetn) begin
+      err_geom_clear_reg <= {GEOM_CODES{1'b0}};
+      geom_irq_clear_reg <= 1'b0;
+    end else begin
+      err_geom_clear_reg <= err_geom_clear;
+      geom_irq_clear_reg <= irq_clear[`DPL_REG_IRQ_GEOM_ERR_BIT];
+    end
+  end
+
   // Interrupts
   reg [IRQ_W-1:0] irq_set;
 
@@ -409,56 +428,72 @@ module dpl_reg (
     irq_set[`DPL_REG_IRQ_COMMIT_TAKEN_BIT] = commit_taken;
   end
 
+  wire [IRQ_W-1:0] irq_status_now =
+      (irq_status_reg & ~(geom_irq_clear_reg ? IRQ_GEOM : {IRQ_W{1'b0}})) | (irq_set & IRQ_GEOM);
+
   always @(posedge aclk) begin
     if (!aresetn) begin
       irq_status_reg <= {IRQ_W{1'b0}};
       irq_reg        <= 1'b0;
     end else begin
-      irq_status_reg <= (irq_status_reg & ~irq_clear) | irq_set;
-      irq_reg        <= |(irq_status_reg & irq_enable_reg);
+      irq_status_reg <= (irq_status_now & ~(irq_clear & ~IRQ_GEOM)) | (irq_set & ~IRQ_GEOM);
+      irq_reg        <= |(irq_status_now & irq_enable_reg);
     end
   end
 
   assign irq = aresetn && irq_reg;
 
-  // Errors. The lowest code of one cycle becomes the first error once ERR,
-  // after this cycle's clear, is empty. The front end reports a code one cycle
-  // after its event, so the frame number is taken one cycle late to name the
-  // frame that was open at the event, even when that event started a frame.
-  // A rejected table write names the frame accepted last.
-  wire [GEOM_CODES:1] err_geom_left = err_geom_reg & ~err_geom_clear;
+  // Errors. A geometry code becomes the first error when ERR was empty after
+  // the clear of its beat's cycle, the one before. The frame number then
+  // already counts a frame that the beat started, so it names the frame open
+  // at the beat. A response error or a rejected table write is decided in its
+  // own cycle, and it overrides a geometry code arriving in that cycle, which
+  // belongs to the cycle before. A rejected table write names the frame
+  // accepted last.
+  wire [GEOM_CODES:1] err_geom_now = (err_geom_reg & ~err_geom_clear_reg) | fe_err;
+  wire [GEOM_CODES:1] err_geom_left = err_geom_now & ~err_geom_clear;
   wire err_dma_left = err_dma_reg && !err_dma_clear;
   wire err_table_left = err_table_reg && !err_table_clear;
-  wire err_new = (|fe_err) || dma_err || wr_reject;
   wire err_left = (|err_geom_left) || err_dma_left || err_table_left;
-  reg [`DPL_ERR_W-1:0] err_lowest;
-  wire [FRAME_W-1:0] err_lowest_frame = ((|fe_err) || !dma_err) ? frame_number_reg : dma_err_frame;
+  wire geom_first = (|fe_err) && err_empty_reg;
+  wire other_first = (dma_err || wr_reject) && !err_left;
+  wire [`DPL_ERR_W-1:0] other_code = dma_err ? `DPL_ERR_DMA_RESP : `DPL_ERR_TABLE_BUSY;
+  wire [FRAME_W-1:0] other_frame = dma_err ? dma_err_frame : frame_number_reg;
+  reg [`DPL_ERR_W-1:0] geom_lowest;
   integer code;
 
   always @(*) begin
-    err_lowest = dma_err ? `DPL_ERR_DMA_RESP : `DPL_ERR_TABLE_BUSY;
+    geom_lowest = {`DPL_ERR_W{1'b0}};
     for (code = GEOM_CODES; code >= 1; code = code - 1) begin
       if (fe_err[code-1]) begin
-        err_lowest = code[`DPL_ERR_W-1:0];
+        geom_lowest = code[`DPL_ERR_W-1:0];
       end
     end
   end
+
+  wire [`DPL_ERR_W-1:0] err_first_code_now = geom_first ? geom_lowest : err_first_code_reg;
+  wire [FRAME_W-1:0] err_first_frame_now = geom_first ? frame_number_reg : err_first_frame_reg;
 
   always @(posedge aclk) begin
     if (!aresetn) begin
       err_geom_reg        <= {GEOM_CODES{1'b0}};
       err_dma_reg         <= 1'b0;
       err_table_reg       <= 1'b0;
+      err_empty_reg       <= 1'b1;
       err_first_code_reg  <= {`DPL_ERR_W{1'b0}};
       err_first_frame_reg <= {FRAME_W{1'b0}};
       dma_err_frame_reg   <= {FRAME_W{1'b0}};
     end else begin
-      err_geom_reg  <= err_geom_left | fe_err;
+      err_geom_reg  <= err_geom_now;
       err_dma_reg   <= err_dma_left || dma_err;
       err_table_reg <= err_table_left || wr_reject;
-      if (err_new && !err_left) begin
-        err_first_code_reg  <= err_lowest;
-        err_first_frame_reg <= err_lowest_frame;
+      err_empty_reg <= !err_left;
+      if (other_first) begin
+        err_first_code_reg  <= other_code;
+        err_first_frame_reg <= other_frame;
+      end else begin
+        err_first_code_reg  <= err_first_code_now;
+        err_first_frame_reg <= err_first_frame_now;
       end
       if (dma_err) begin
         dma_err_frame_reg <= dma_err_frame;
@@ -499,16 +534,16 @@ module dpl_reg (
         local_rd_data[`DPL_REG_STATUS_TONE_WR_BANK_BIT] = table_bank[2];
         local_rd_data[`DPL_REG_STATUS_FRAME_MSB:`DPL_REG_STATUS_FRAME_LSB] = done_frame_reg;
       end
-      `DPL_REG_IRQ_STATUS: local_rd_data[IRQ_W-1:0] = irq_status_reg;
+      `DPL_REG_IRQ_STATUS: local_rd_data[IRQ_W-1:0] = irq_status_now;
       `DPL_REG_IRQ_ENABLE: local_rd_data[IRQ_W-1:0] = irq_enable_reg;
       `DPL_REG_ERR: begin
-        local_rd_data[GEOM_CODES:1] = err_geom_reg;
+        local_rd_data[GEOM_CODES:1] = err_geom_now;
         local_rd_data[`DPL_REG_ERR_DMA_RESP_BIT] = err_dma_reg;
         local_rd_data[`DPL_REG_ERR_TABLE_BUSY_BIT] = err_table_reg;
       end
       `DPL_REG_ERR_FIRST: begin
-        local_rd_data[`DPL_REG_ERR_FIRST_CODE_MSB:`DPL_REG_ERR_FIRST_CODE_LSB] = err_first_code_reg;
-        local_rd_data[`DPL_REG_ERR_FIRST_FRAME_SHIFT+:FRAME_W] = err_first_frame_reg;
+        local_rd_data[`DPL_REG_ERR_FIRST_CODE_MSB:`DPL_REG_ERR_FIRST_CODE_LSB] = err_first_code_now;
+        local_rd_data[`DPL_REG_ERR_FIRST_FRAME_SHIFT+:FRAME_W] = err_first_frame_now;
       end
       `DPL_REG_DMA_ERR_FRAME: local_rd_data[FRAME_W-1:0] = dma_err_frame_reg;
       `DPL_REG_FRAME_COUNT: local_rd_data = frame_count_reg;

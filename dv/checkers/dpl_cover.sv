@@ -272,7 +272,8 @@ module dpl_cover (
   c_bank_write_pending_at_sof : cover property (bank_write && reg_pending && fe_sof_accept);
   c_disable_at_sof : cover property (disable_write && cfg_enable && fe_sof_accept);
   c_table_write_at_sof : cover property (reg_table_waiting && fe_sof_accept);
-  c_irq_clear_at_event : cover property (|(irq_clear & reg_irq_set));
+  c_irq_clear_at_event : cover property (|(irq_clear & reg_irq_set & ~4'(`DPL_REG_IRQ_GEOM_ERR))
+                                         || ($past(irq_clear[`DPL_REG_IRQ_GEOM_ERR_BIT]) && |fe_err));
   c_status_read_at_sof : cover property (read_sample && read_address == `DPL_REG_STATUS && fe_sof_accept);
   c_read_write_one_register : cover property (read_sample && reg_wr_en
                                               && 32'(read_address) == reg_wr_offset);
@@ -304,20 +305,23 @@ module dpl_cover (
                                            && |reg_table_busy);
 
   // W1C writes in the cycle of the event that sets their bit
+  // A geometry code arrives one cycle after the beat that records it, so its
+  // write is the one of the cycle before.
   wire err_write = reg_wr_en && reg_wr_offset == `DPL_REG_ERR;
   wire overrun_write = reg_wr_en && reg_wr_offset == `DPL_REG_STATUS
                        && reg_wr_data[`DPL_REG_STATUS_STS_OVERRUN_BIT];
   wire [9:0] err_bits = {reg_err_table, reg_err_dma, 1'b0, reg_err_geom, 1'b0};
-  c_err_clear_at_geom_code : cover property (err_write && |(reg_wr_data[6:1] & fe_err));
+  wire err_last_clear = err_write && err_bits != '0 && (err_bits & ~reg_wr_data[9:0]) == '0;
+  wire [6:1] geom_clear = err_write ? reg_wr_data[6:1] : 6'd0;
+  c_err_clear_at_geom_code : cover property (|($past(geom_clear) & fe_err));
   c_err_clear_at_dma_resp : cover property (err_write && reg_wr_data[`DPL_REG_ERR_DMA_RESP_BIT] && dma_err);
   c_irq_clear_at_frame_done : cover property (irq_clear[`DPL_REG_IRQ_FRAME_DONE_BIT]
                                               && reg_irq_set[`DPL_REG_IRQ_FRAME_DONE_BIT]);
-  c_irq_clear_at_geom_err : cover property (irq_clear[`DPL_REG_IRQ_GEOM_ERR_BIT] && |fe_err);
+  c_irq_clear_at_geom_err : cover property ($past(irq_clear[`DPL_REG_IRQ_GEOM_ERR_BIT]) && |fe_err);
   c_irq_clear_at_dma_err : cover property (irq_clear[`DPL_REG_IRQ_DMA_ERR_BIT]
                                            && reg_irq_set[`DPL_REG_IRQ_DMA_ERR_BIT]);
   c_overrun_clear_at_event : cover property (overrun_write && sts_overrun);
-  c_err_first_at_clear : cover property (err_write && err_bits != '0 && (err_bits & ~reg_wr_data[9:0]) == '0
-                                         && (|fe_err || dma_err));
+  c_err_first_at_clear : cover property ((err_last_clear && dma_err) || ($past(err_last_clear) && |fe_err));
 
 endmodule
 
@@ -333,7 +337,7 @@ bind dpl_top dpl_cover u_cover (
     .reg_write_held   (u_reg.u_axil.defer_reg),
     .reg_table_request({u_reg.u_table.tone_req_reg, u_reg.u_table.cal_req_reg, u_reg.u_table.dpc_req_reg}),
     .reg_table_busy   (u_reg.table_busy),
-    .reg_err_geom     (u_reg.err_geom_reg),
+    .reg_err_geom     (u_reg.err_geom_now),
     .reg_err_dma      (u_reg.err_dma_reg),
     .reg_err_table    (u_reg.err_table_reg)
 );

@@ -24,6 +24,8 @@ module dpl_reg_checker (
     // Applied writes
     input logic                        wr_en,
     input logic [`DPL_AXIL_ADDR_W-1:0] wr_addr,
+    input logic [                31:0] wr_data,
+    input logic [                 3:0] wr_strb,
     input logic                        wr_go,
 
     // Frame events and sets
@@ -34,6 +36,12 @@ module dpl_reg_checker (
     input logic                    pending,
     input logic [             3:0] irq_status,
     input logic [             3:0] irq_enable,
+    input logic [             5:0] fe_err,
+    input logic                    dma_err,
+    input logic                    wr_reject,
+    input logic [             9:0] err_bits,
+    input logic [  `DPL_ERR_W-1:0] err_first_code,
+    input logic [`DPL_FRAME_W-1:0] err_first_frame,
     input logic [           114:0] act_sample,
     input logic                    fe_idle,
     input logic                    sts_frame_done,
@@ -187,6 +195,69 @@ module dpl_reg_checker (
   assert_irq_level :
   assert property (irq == $past(|(irq_status & irq_enable)))
   else $error("%m: irq does not follow the enabled status");
+
+  // Errors as reads see them. A geometry code reaches the block one cycle
+  // after the beat that records it, so its clear and ERR_FIRST are judged in
+  // the cycle before it arrives.
+  wire err_write = wr_en && (32'(wr_addr) == `DPL_REG_ERR);
+  wire [9:0] err_clear = err_write ? wr_data[9:0] & {{2{wr_strb[1]}}, {8{wr_strb[0]}}} : '0;
+  wire geom_irq_clear = wr_en && (32'(wr_addr) == `DPL_REG_IRQ_STATUS) && wr_strb[0] &&
+      wr_data[`DPL_REG_IRQ_GEOM_ERR_BIT];
+  wire err_empty_after = (err_bits & ~err_clear) == '0;
+  wire other_err = dma_err || wr_reject;
+  wire [`DPL_ERR_W-1:0] other_code = dma_err ? `DPL_ERR_DMA_RESP : `DPL_ERR_TABLE_BUSY;
+
+  function automatic logic [`DPL_ERR_W-1:0] lowest_code(logic [5:0] codes);
+    for (int code = 1; code <= 6; code++) begin
+      if (codes[code-1]) return `DPL_ERR_W'(code);
+    end
+    return '0;
+  endfunction
+
+  for (genvar code = 1; code <= 6; code++) begin : g_geom
+    assert_geom_set :
+    assert property (fe_err[code-1] |-> err_bits[code])
+    else $error("%m: geometry code %0d not recorded", code);
+
+    assert_geom_kept :
+    assert property (err_bits[code] && !err_clear[code] |=> err_bits[code])
+    else $error("%m: geometry code %0d lost", code);
+
+    assert_geom_cleared :
+    assert property ((err_clear[code] || !err_bits[code]) ##1 !fe_err[code-1] |-> !err_bits[code])
+    else $error("%m: geometry code %0d set without its beat", code);
+  end
+
+  assert_geom_irq_set :
+  assert property (|fe_err |-> irq_status[`DPL_REG_IRQ_GEOM_ERR_BIT])
+  else $error("%m: GEOM_ERR not raised by a geometry code");
+
+  assert_geom_irq_kept :
+  assert property (irq_status[`DPL_REG_IRQ_GEOM_ERR_BIT] && !geom_irq_clear
+      |=> irq_status[`DPL_REG_IRQ_GEOM_ERR_BIT])
+  else $error("%m: GEOM_ERR lost");
+
+  assert_geom_irq_cleared :
+  assert property ((geom_irq_clear || !irq_status[`DPL_REG_IRQ_GEOM_ERR_BIT]) ##1 fe_err == '0
+      |-> !irq_status[`DPL_REG_IRQ_GEOM_ERR_BIT])
+  else $error("%m: GEOM_ERR set without a geometry code");
+
+  // The lowest code of one cycle is the first error when ERR is empty after
+  // that cycle's clear, and names the frame open at its beat
+  assert_first_geom :
+  assert property (err_empty_after ##1 fe_err != '0 |->
+      err_first_code == lowest_code(fe_err) && err_first_frame == frame_number)
+  else $error("%m: first geometry code not recorded");
+
+  assert_first_other :
+  assert property (err_empty_after && other_err ##1 fe_err == '0 |->
+      err_first_code == $past(other_code))
+  else $error("%m: first response or table error not recorded");
+
+  assert_first_kept :
+  assert property (!(err_empty_after && other_err) ##1 !($past(err_empty_after) && fe_err != '0)
+      |-> $stable({err_first_code, err_first_frame}))
+  else $error("%m: first error replaced");
 
   // Follow the frames in the pipeline and the banks each one took
   logic [1:0] frames;
@@ -362,14 +433,22 @@ bind dpl_reg dpl_reg_checker u_reg_checker (
     .irq(irq),
     .wr_en(wr_en),
     .wr_addr(wr_addr),
+    .wr_data(wr_data),
+    .wr_strb(wr_strb),
     .wr_go(wr_data[0] && wr_strb[0]),
     .fe_sof_accept(fe_sof_accept),
     .fe_frame_start(fe_frame_start),
     .frame_start(frame_start),
     .frame_number(frame_number),
     .pending(pending),
-    .irq_status(irq_status_reg),
+    .irq_status(irq_status_now),
     .irq_enable(irq_enable_reg),
+    .fe_err(fe_err),
+    .dma_err(dma_err),
+    .wr_reject(wr_reject),
+    .err_bits({err_table_reg, err_dma_reg, 1'b0, err_geom_now, 1'b0}),
+    .err_first_code(err_first_code_now),
+    .err_first_frame(err_first_frame_now),
     .act_sample({
       act_width,
       act_height,
