@@ -536,7 +536,8 @@ kept in ``ERR_FIRST`` with the number of the frame open at that time (or of
 the last frame handled, between frames). Codes recorded in one cycle are taken
 in increasing order. A code's bits set in the cycle after the cycle that
 records it. A bad tag is recorded in the cycle in which its start of
-frame is handled, with that frame's number.
+frame is handled, with that frame's number. A read or write error is
+recorded in the cycle in which its read beat or write response is taken.
 
 Registers
 ---------

@@ -366,13 +366,17 @@ The units' own cover points stay in their checkers. After the report,
 ``dv/hdr/coverage/unit_points.py`` reads the same merged data and fails on
 every point of ``dv/hdr/checkers`` that no case hits, unless the point is
 listed with its reason in ``dv/hdr/coverage/unreached.txt``. A listed point
-that is hit fails too, so the list stays current. One point is listed: a
+that is hit fails too, so the list stays current. Two points are listed: a
 frame end at the head of the output FIFO while frames with the output off
-behind an earlier frame end are still being released. The W1C write to
-``ERR`` in the cycle of an error is reached by ``meet_err_clear_at_event``,
-a second ``COMMIT`` in the cycle of a start of frame while one is pending by
-``meet_second_commit_at_sof``, and the W1C write to ``IRQ_STATUS`` in the
-cycle of an event by chance in ``out_off_fifteen_behind_stall``.
+behind an earlier frame end are still being released, and a W1C write to
+``IRQ_STATUS`` in the cycle that records an error code. The W1C write to
+``ERR`` in the cycle that records an error and in the cycle after it is
+reached by ``meet_err_clear_at_event``, and a second ``COMMIT`` in the cycle
+of a start of frame while one is pending by ``meet_second_commit_at_sof``.
+The W1C write to ``IRQ_STATUS`` meets an event only by chance: the raising
+of ``FRAME_DONE`` or ``COMMIT_TAKEN`` in ``out_off_fifteen_behind_stall``,
+and the cycle after a read error is recorded in ``read_error_mid`` and
+``read_error_last_row``.
 
 A row of several points matches the names that add a number to it
 (``c_tag`` matches ``c_tag_0`` to ``c_tag_3``). Each point must be hit at

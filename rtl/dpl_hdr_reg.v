@@ -308,52 +308,63 @@ module dpl_hdr_reg (
     end
   end
 
-  // Interrupts. An event in the cycle of its clear keeps the bit set.
+  // Interrupts. The error reports show in IRQ_STATUS in their own cycle, as
+  // in ERR below.
   reg [IRQ_W-1:0] irq_set;
+  reg [IRQ_W-1:0] irq_reported;
 
   always @(*) begin
     irq_set = {IRQ_W{1'b0}};
     irq_set[`DPL_HDR_REG_IRQ_FRAME_DONE_BIT] = frame_done;
-    irq_set[`DPL_HDR_REG_IRQ_GEOM_ERR_BIT] = |fe_err;
-    irq_set[`DPL_HDR_REG_IRQ_MEM_ERR_BIT] = rd_error || wr_error;
-    irq_set[`DPL_HDR_REG_IRQ_TAG_ERR_BIT] = fe_tag_err;
     irq_set[`DPL_HDR_REG_IRQ_COMMIT_TAKEN_BIT] = commit_taken;
+    irq_reported = {IRQ_W{1'b0}};
+    irq_reported[`DPL_HDR_REG_IRQ_GEOM_ERR_BIT] = |fe_err;
+    irq_reported[`DPL_HDR_REG_IRQ_MEM_ERR_BIT] = rd_error || wr_error;
+    irq_reported[`DPL_HDR_REG_IRQ_TAG_ERR_BIT] = fe_tag_err;
   end
+
+  wire [IRQ_W-1:0] irq_status_value = irq_status_reg | irq_reported;
 
   always @(posedge aclk) begin
     if (!aresetn) begin
       irq_status_reg <= {IRQ_W{1'b0}};
       irq            <= 1'b0;
     end else begin
-      irq_status_reg <= (irq_status_reg & ~irq_clear) | irq_set;
-      irq            <= |(irq_status_reg & irq_enable_reg);
+      irq_status_reg <= (irq_status_value & ~irq_clear) | irq_set;
+      irq            <= |(irq_status_value & irq_enable_reg);
     end
   end
 
-  // Errors, bit n - 1 for code n. The front end reports its codes one cycle
-  // after the event, so the frame count already includes a frame that the
-  // event started, and one less than the count names the frame open at the
-  // event. A bad tag arrives in the cycle after its start of frame for the
-  // same reason.
-  wire [ERR_W-1:0] err_events;
+  // Errors, bit n - 1 for code n. Each error input is a registered report,
+  // high in the cycle after the cycle that records its code, so its bit shows
+  // at once and a W1C write in the report cycle clears it.
+  wire [ERR_W-1:0] err_reported;
 
-  assign err_events[GEOM_ERR_W-1:0] = fe_err;
-  assign err_events[`DPL_HDR_REG_ERR_CODE_READ_RESP-1] = rd_error;
-  assign err_events[`DPL_HDR_REG_ERR_CODE_WRITE_RESP-1] = wr_error;
-  assign err_events[`DPL_HDR_REG_ERR_CODE_BAD_TAG-1] = fe_tag_err;
+  assign err_reported[GEOM_ERR_W-1:0] = fe_err;
+  assign err_reported[`DPL_HDR_REG_ERR_CODE_READ_RESP-1] = rd_error;
+  assign err_reported[`DPL_HDR_REG_ERR_CODE_WRITE_RESP-1] = wr_error;
+  assign err_reported[`DPL_HDR_REG_ERR_CODE_BAD_TAG-1] = fe_tag_err;
 
-  wire [ERR_W-1:0] err_left = err_reg & ~err_clear;
   reg [CODE_W-1:0] err_lowest;
   integer code;
 
   always @(*) begin
     err_lowest = {CODE_W{1'b0}};
     for (code = ERR_W; code >= 1; code = code - 1) begin
-      if (err_events[code-1]) begin
+      if (err_reported[code-1]) begin
         err_lowest = code[CODE_W-1:0];
       end
     end
   end
+
+  // Keep the lowest reported code as the first when ERR was zero after the
+  // clears of the recording cycle, which err_reg now holds. The frame count
+  // already includes a frame handled in that cycle.
+  wire [ERR_W-1:0] err_value = err_reg | err_reported;
+  wire err_first_new = (|err_reported) && !(|err_reg);
+  wire [CODE_W-1:0] err_first_code_value = err_first_new ? err_lowest : err_first_code_reg;
+  wire [COUNT_W-1:0] err_first_frame_value =
+      err_first_new ? frame_count_reg - 1'b1 : err_first_frame_reg;
 
   always @(posedge aclk) begin
     if (!aresetn) begin
@@ -361,11 +372,9 @@ module dpl_hdr_reg (
       err_first_code_reg  <= {CODE_W{1'b0}};
       err_first_frame_reg <= {COUNT_W{1'b0}};
     end else begin
-      err_reg <= err_left | err_events;
-      if ((|err_events) && !(|err_left)) begin
-        err_first_code_reg  <= err_lowest;
-        err_first_frame_reg <= frame_count_reg - 1'b1;
-      end
+      err_reg             <= err_value & ~err_clear;
+      err_first_code_reg  <= err_first_code_value;
+      err_first_frame_reg <= err_first_frame_value;
     end
   end
 
@@ -389,14 +398,14 @@ module dpl_hdr_reg (
         rd_data[`DPL_HDR_REG_STATUS_BUFFER_VALID_BIT] = buffer_valid_reg;
         rd_data[`DPL_HDR_REG_STATUS_FRAME_MSB:`DPL_HDR_REG_STATUS_FRAME_LSB] = frames_done_reg;
       end
-      `DPL_HDR_REG_IRQ_STATUS: rd_data[IRQ_W-1:0] = irq_status_reg;
+      `DPL_HDR_REG_IRQ_STATUS: rd_data[IRQ_W-1:0] = irq_status_value;
       `DPL_HDR_REG_IRQ_ENABLE: rd_data[IRQ_W-1:0] = irq_enable_reg;
-      `DPL_HDR_REG_ERR: rd_data[`DPL_HDR_REG_ERR_ALL_MSB:`DPL_HDR_REG_ERR_ALL_LSB] = err_reg;
+      `DPL_HDR_REG_ERR: rd_data[`DPL_HDR_REG_ERR_ALL_MSB:`DPL_HDR_REG_ERR_ALL_LSB] = err_value;
       `DPL_HDR_REG_ERR_FIRST: begin
         rd_data[`DPL_HDR_REG_ERR_FIRST_CODE_MSB:`DPL_HDR_REG_ERR_FIRST_CODE_LSB] =
-            err_first_code_reg;
+            err_first_code_value;
         rd_data[`DPL_HDR_REG_ERR_FIRST_FRAME_MSB:`DPL_HDR_REG_ERR_FIRST_FRAME_LSB] =
-            err_first_frame_reg;
+            err_first_frame_value;
       end
       `DPL_HDR_REG_FRAME_COUNT: begin
         rd_data[`DPL_HDR_REG_FRAME_COUNT_MSB:`DPL_HDR_REG_FRAME_COUNT_LSB] = frame_count_reg;

@@ -41,6 +41,7 @@ module dpl_hdr_fe_checker (
     input logic                         in_valid,
     input logic                         in_ready,
     input logic                         in_sof,
+    input logic                         in_eol,
     input logic [                  1:0] in_tag,
     input logic                         geom_valid,
     input logic                         geom_pad,
@@ -61,7 +62,12 @@ module dpl_hdr_fe_checker (
   localparam BEAT_W = `DPL_HDR_X_W - 2;
   localparam ROW_W = `DPL_HDR_Y_W;
   localparam ERR_W = `DPL_HDR_ERR_W;
+  localparam SHORT_LINE = 0;
+  localparam LONG_LINE = 1;
+  localparam MISSING_EOL = 2;
   localparam EARLY_SOF = 3;
+  localparam EXTRA_LINES = 4;
+  localparam NO_SOF = 5;
 
   // Follow the frame from its start of frame to the barrier
   logic              flight;
@@ -359,9 +365,38 @@ module dpl_hdr_fe_checker (
       (frame_restart || frame_rd_buf == expected_rd_buf))
   else $error("%m: state buffer wrong");
 
+  // A bad tag is recorded in the cycle in which its start of frame is
+  // handled, and reported to the registers in the next, the cycle in which
+  // its bit must show
   a_tag_err :
   assert property (fe_tag_err == $past(fe_sof_take && tag_bad))
-  else $error("%m: bad tag not reported once");
+  else $error("%m: bad tag not reported in the cycle after its start of frame");
+
+  // Report each geometry code in the cycle after the input beat that records
+  // it, a start of frame seen inside a frame or a beat taken
+  wire sof_seen = in_valid && in_sof;
+  wire eol_taken = in_valid && in_ready && in_eol;
+  wire beat_taken = in_valid && in_ready && !in_sof;
+
+  a_err_short_line :
+  assert property (fe_err[SHORT_LINE] |-> $past(eol_taken))
+  else $error("%m: short line not reported after its end of line");
+
+  a_err_long_line :
+  assert property (fe_err[LONG_LINE] |-> $past(eol_taken))
+  else $error("%m: long line not reported after its end of line");
+
+  a_err_sof_inside :
+  assert property (fe_err[MISSING_EOL] || fe_err[EARLY_SOF] |-> $past(sof_seen && flight))
+  else $error("%m: missing end of line or early start of frame not reported after the beat");
+
+  a_err_extra_lines :
+  assert property (fe_err[EXTRA_LINES] |-> $past(beat_taken))
+  else $error("%m: extra lines not reported after a dropped beat");
+
+  a_err_no_sof :
+  assert property (fe_err[NO_SOF] |-> $past(eol_taken))
+  else $error("%m: missing start of frame not reported after a dropped line");
 
   // Error codes are single-cycle pulses, recorded only while enabled
   a_err_enabled :
@@ -473,6 +508,7 @@ bind dpl_hdr_fe dpl_hdr_fe_checker u_fe_checker (
     .in_valid           (in_valid),
     .in_ready           (in_ready),
     .in_sof             (in_sof),
+    .in_eol             (in_eol),
     .in_tag             (in_tag),
     .geom_valid         (geom_valid),
     .geom_pad           (geom_pad),

@@ -201,6 +201,8 @@ module dpl_hdr_reg_checker (
   logic [AW-1:0] read_address;
   logic read_modelled;
   logic [31:0] read_expected;
+  logic status_read;
+  logic [31:0] status_expected;
 
   always_ff @(posedge aclk) begin
     if (ar_fire) begin
@@ -209,6 +211,13 @@ module dpl_hdr_reg_checker (
     if (fetch) begin
       read_modelled <= (read_address[1:0] == 2'b00) && modelled(int'(read_address[AW-1:2]));
       read_expected <= model[read_address[AW-1:2]];
+      status_read <= read_address == `DPL_HDR_REG_IRQ_STATUS ||
+          read_address == `DPL_HDR_REG_ERR || read_address == `DPL_HDR_REG_ERR_FIRST;
+      case (read_address)
+        `DPL_HDR_REG_IRQ_STATUS: status_expected <= 32'(irq_status);
+        `DPL_HDR_REG_ERR: status_expected <= 32'({err, 1'b0});
+        default: status_expected <= {err_first_frame, 12'd0, err_first_code};
+      endcase
     end
   end
 
@@ -301,15 +310,6 @@ module dpl_hdr_reg_checker (
     return 4'd0;
   endfunction
 
-  // First error code and frame that a record must keep
-  logic [ 3:0] first_code_expected;
-  logic [15:0] first_frame_expected;
-
-  always_ff @(posedge aclk) begin
-    first_code_expected  <= lowest_code(err_event);
-    first_frame_expected <= frame_count - 1'b1;
-  end
-
   // Quiet ports through reset; the registered outputs drop from the first edge in reset
   logic in_reset_reg;
 
@@ -383,6 +383,17 @@ module dpl_hdr_reg_checker (
         read_address,
         s_axil_rdata,
         read_expected
+    );
+
+  // Status reads show the error reports of the sampling cycle
+  a_read_status :
+  assert property (s_axil_rvalid && status_read |-> s_axil_rdata == status_expected)
+  else
+    $error(
+        "%m: status register at 0x%02x read 0x%08x, not 0x%08x",
+        read_address,
+        s_axil_rdata,
+        status_expected
     );
 
   a_read_unmapped :
@@ -467,51 +478,75 @@ module dpl_hdr_reg_checker (
   assert property (frame_written |=> !frame_written)
   else $error("%m: barrier held open");
 
-  // Write-one-to-clear bits: an event wins over its clear, and nothing else
-  // sets a bit
-  wire [IRQ_W-1:0] irq_event = {
-    commit_taken, fe_tag_err, rd_error || wr_error, |fe_err, frame_done_now
-  };
+  // Write-one-to-clear bits. FRAME_DONE and COMMIT_TAKEN set their bits at
+  // the next edge. An error input reports a code recorded in the previous
+  // cycle, so its bits must show in the report cycle: a clear in the
+  // recording cycle leaves them set, and a clear in the report cycle removes
+  // them. Nothing else sets a bit.
+  wire  [IRQ_W-1:0] irq_event = {commit_taken, 1'b0, 1'b0, 1'b0, frame_done_now};
+  wire  [IRQ_W-1:0] irq_report = {1'b0, fe_tag_err, rd_error || wr_error, |fe_err, 1'b0};
+
+  // Keep the bits left after the clears of the previous cycle
+  logic [IRQ_W-1:0] irq_left;
+  logic [IRQ_W-1:0] irq_clear_last;
+  logic [ERR_W-1:0] err_left;
+  logic [ERR_W-1:0] err_clear_last;
+
+  always_ff @(posedge aclk) begin
+    irq_left       <= (irq_status & ~irq_clear) | irq_event;
+    irq_clear_last <= irq_clear;
+    err_left       <= err & ~err_clear;
+    err_clear_last <= err_clear;
+  end
 
   for (genvar bit_index = 0; bit_index < IRQ_W; bit_index++) begin : g_irq
     a_irq_set :
     assert property (irq_event[bit_index] |=> irq_status[bit_index])
     else $error("%m: interrupt bit %0d not set by its event", bit_index);
 
+    a_irq_reported :
+    assert property (irq_report[bit_index] |-> irq_status[bit_index])
+    else $error("%m: interrupt bit %0d not set in the cycle after its record", bit_index);
+
     a_irq_kept :
     assert property (irq_status[bit_index] && !irq_clear[bit_index] |=> irq_status[bit_index])
     else $error("%m: interrupt bit %0d lost", bit_index);
 
     a_irq_cleared :
-    assert property (!irq_event[bit_index] && (irq_clear[bit_index] || !irq_status[bit_index])
-        |=> !irq_status[bit_index])
+    assert property (!irq_left[bit_index] && !irq_report[bit_index] |-> !irq_status[bit_index])
     else $error("%m: interrupt bit %0d set without event", bit_index);
   end
 
   for (genvar code = 1; code <= ERR_W; code++) begin : g_err
     a_err_set :
-    assert property (err_event[code-1] |=> err[code])
-    else $error("%m: error code %0d not recorded", code);
+    assert property (err_event[code-1] |-> err[code])
+    else $error("%m: error code %0d not set in the cycle after its record", code);
 
     a_err_kept :
     assert property (err[code] && !err_clear[code-1] |=> err[code])
     else $error("%m: error code %0d lost", code);
 
     a_err_cleared :
-    assert property (!err_event[code-1] && (err_clear[code-1] || !err[code]) |=> !err[code])
+    assert property (!err_left[code-1] && !err_event[code-1] |-> !err[code])
     else $error("%m: error code %0d set without event", code);
 
     cover_err_code :
     cover property (err_event[code-1]);
   end
 
+  // ERR_FIRST takes the lowest code of a record made while ERR, after the
+  // clears of the recording cycle, was zero. The frame count then already
+  // includes a frame handled in the recording cycle.
+  wire [ 3:0] first_code_expected = lowest_code(err_event);
+  wire [15:0] first_frame_expected = frame_count - 1'b1;
+
   a_err_first :
-  assert property (err_event != '0 && (err & ~err_clear) == '0 |=>
+  assert property (err_left == '0 && err_event != '0 |->
       err_first_code == first_code_expected && err_first_frame == first_frame_expected)
   else $error("%m: first error not recorded");
 
   a_err_first_kept :
-  assert property ((err & ~err_clear) != '0 |=> $stable({err_first_code, err_first_frame}))
+  assert property (err_left != '0 || err_event == '0 |-> $stable({err_first_code, err_first_frame}))
   else $error("%m: first error replaced");
 
   a_irq_level :
@@ -540,7 +575,16 @@ module dpl_hdr_reg_checker (
   cover_clear_with_event :
   cover property ((irq_clear & irq_event) != '0);
 
-  cover_err_clear_with_event :
+  cover_clear_at_record :
+  cover property ((irq_report & irq_clear_last) != '0);
+
+  cover_clear_at_report :
+  cover property ((irq_clear & irq_report) != '0);
+
+  cover_err_clear_at_record :
+  cover property ((err_event & err_clear_last) != '0);
+
+  cover_err_clear_at_report :
   cover property ((err_clear & err_event) != '0);
 
   cover_byte_strobe :
@@ -609,11 +653,11 @@ bind dpl_hdr_reg dpl_hdr_reg_checker u_reg_checker (
     .out_frame_written(out_frame_written),
     .out_frame_taken  (out_frame_taken),
     .frame_written    (frame_written),
-    .irq_status       (irq_status_reg),
+    .irq_status       (irq_status_value),
     .irq_enable       (irq_enable_reg),
-    .err              (err_reg),
-    .err_first_code   (err_first_code_reg),
-    .err_first_frame  (err_first_frame_reg),
+    .err              (err_value),
+    .err_first_code   (err_first_code_value),
+    .err_first_frame  (err_first_frame_value),
     .frame_count      (frame_count_reg),
     .frames_done      (frames_done_reg),
     .buffer           (buffer_reg),
