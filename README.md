@@ -387,8 +387,13 @@ specification ([doc/hdr_interface.rst](doc/hdr_interface.rst)), register
 header ([sw/dpl_hdr_regs.h](sw/dpl_hdr_regs.h)), reference model and
 testbench. It shares the primitives and two modules with the
 color-polarization demosaic: the geometry checker (`rtl/dpl_geom_check.v`)
-and the AXI4-Lite port (`rtl/dpl_axil_port.v`). This is release 1.0 of the
-block, and `VERSION` reads 0x00010000.
+and the AXI4-Lite port (`rtl/dpl_axil_port.v`). This is release 1.1 of the
+block, and `VERSION` reads 0x00010001. It differs from 1.0 in one fault
+mended: an error code reached `ERR`, `ERR_FIRST`, the interrupt bits and
+`irq` a cycle late, so a W1C write to `ERR` one cycle after the start of
+frame that records a bad tag left the bit set and `ERR_FIRST` took the new
+frame (`meet_err_clear_at_event`). A code now shows in the cycle after the
+cycle that records it, as the specification states.
 
 ```
  s_axis_video ──► dpl_hdr_fe ──► dpl_hdr_norm ──► dpl_hdr_motion ──► dpl_hdr_update ──┬──► dpl_hdr_out ──► m_axis_video
@@ -478,20 +483,23 @@ sizes (the known issues give the assumptions). The proofs take about 100 s.
 ### Synthesis and layout
 
 Synthesis for ASAP7 at the slow corner (`make hdr-synth`, 1,876 ps clock)
-gives 48,886 cells, 11,751 of them registers, and 44,346 µm², macros
-included. Its layout estimate meets the clock with 42 ps to spare, on a
-path in the motion unit from the grid phase register to the right-hand step.
+gives 48,591 cells, 11,751 of them registers, and 44,337 µm², macros
+included. Its layout estimate meets the clock with 2 ps to spare, on a path
+in lane 1 of the update unit (`q_reg` to `low_reg`). Synthesis trades spare
+time for area once the clock is met, and release 1.0, with 42 ps on a
+motion-unit path, gives the same 42 ps when synthesized again, so the
+margin moves with the whole netlist and not with the mended unit.
 
 | Unit | Cells | Area (µm²) |
 | --- | --- | --- |
-| `dpl_hdr_reg` | 6,652 | 856 |
-| `dpl_hdr_fe` | 1,602 | 213 |
-| `dpl_hdr_rd` | 4,253 | 2,846 |
-| `dpl_hdr_norm` | 7,794 | 1,027 |
-| `dpl_hdr_motion` | 10,693 | 35,571 |
-| `dpl_hdr_update` | 10,680 | 1,414 |
-| `dpl_hdr_wr` | 6,138 | 1,809 |
-| `dpl_hdr_out` | 990 | 605 |
+| `dpl_hdr_reg` | 6,684 | 858 |
+| `dpl_hdr_fe` | 1,597 | 213 |
+| `dpl_hdr_rd` | 4,266 | 2,847 |
+| `dpl_hdr_norm` | 7,746 | 1,024 |
+| `dpl_hdr_motion` | 10,688 | 35,571 |
+| `dpl_hdr_update` | 10,616 | 1,409 |
+| `dpl_hdr_wr` | 5,890 | 1,804 |
+| `dpl_hdr_out` | 1,017 | 607 |
 
 The motion unit's row buffers map to 99 single-port 128 × 64 macros, the
 read unit's FIFO to 8 register-file 128 × 64 macros, and the write and
@@ -500,7 +508,9 @@ output FIFOs to 6 register-file 64 × 64 macros (4 and 2).
 `make hdr-pnr` lays out the whole block, not unit by unit, although it is
 past 40,000 cells, because the flow completes in 4 to 9 minutes on 4 cores.
 It uses the same layout settings (`syn/pnr/config.mk`) and constraints
-(`syn/dpl_top.sdc`) as the other two blocks, at 1,876 ps.
+(`syn/dpl_top.sdc`) as the other two blocks, at 1,876 ps. The table below
+is of release 1.0. Release 1.1 has not been laid out (see the known
+issues).
 
 | Result | Target | Measured (`make hdr-pnr`) |
 | --- | --- | --- |
@@ -517,9 +527,10 @@ The worst setup path at WC runs inside the normalization unit (lane 3,
 `y_reg` to `d_out_reg`), and the worst hold path at BC from the output FIFO
 to a `m_axis_video_tdata` bit. Hold repair adds about 31,800 buffers.
 
-The equivalence checker proves the synthesized and the routed netlists
-equal to the RTL (`make hdr-equiv`, under a minute each, 113 macros
-compared at their pins). The synthesized netlist leaves reset from unknown
+For release 1.1 the equivalence checker proves the synthesized netlist
+equal to the RTL (`make hdr-equiv`, 9 s, 113 macros compared at their
+pins; the routed netlist of 1.0 was proved alike). The synthesized netlist
+leaves reset from unknown
 state with every control output known and reads every register's reset
 value, with `ID` read in the first cycle (`make hdr-gl-reset`, which also
 passes on the routed netlist), and it passes a moving 68 × 9 case with
@@ -646,6 +657,9 @@ hang in the specified range of operation.
   one output port, with setup +42.1 ps at WC. The cause is the one port
   clock latency for both corners below, which leaves the output ports' hold
   at the fast corner with almost no room.
+- HDR merge and temporal denoiser: the layout figures in its section are of
+  release 1.0. Release 1.1, whose synthesis estimate meets the clock with
+  2 ps to spare, has not been laid out.
 - The two companion blocks share the geometry checker and the AXI4-Lite
   port (`rtl/dpl_geom_check.v`, `rtl/dpl_axil_port.v`), but these and the
   demosaic's line buffer still repeat the mono block's logic, and the
