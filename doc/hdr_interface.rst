@@ -772,8 +772,9 @@ requests close together but no case puts them into one cycle on purpose.
      - ``sync_commit_tagged``
    * - W1C write cycle of ``IRQ_STATUS`` or ``ERR`` and the cycle in which an event sets the bit
      - the bit stays set
-     - ``meet_err_clear_at_event`` (``ERR`` and a bad tag),
-       ``out_off_fifteen_behind_stall`` (``IRQ_STATUS``, the cycle is not placed)
+     - ``meet_err_clear_at_event`` (``ERR`` and ``IRQ_STATUS`` and a bad tag),
+       ``out_off_fifteen_behind_stall`` (``IRQ_STATUS`` and ``FRAME_DONE`` or
+       ``COMMIT_TAKEN``, the cycle is not placed)
    * - W1C write that clears the last ``ERR`` bit and a new error
      - ``ERR_FIRST`` records the new error
      - ``meet_err_clear_at_event``

@@ -171,13 +171,13 @@ Cases
        handled
      - ``commit_sweep*``
    * - the requests of the specification's "Requests that meet", each over
-       the cycles from −3 to +3 of its event: a W1C write to ``ERR`` around a
-       bad tag, a second COMMIT around the start of frame that takes a
-       pending one, a shadow register write around that start of frame,
-       ``CTRL.ENABLE`` cleared around a start of frame and set around one at
-       the head of the slice, a COMMIT of a new exposure count around a
-       start of frame whose tag the count judges, and a read and a write of
-       one register
+       the cycles from −3 to +3 of its event: W1C writes to ``ERR`` and
+       ``IRQ_STATUS`` around a bad tag, a second COMMIT around the start of
+       frame that takes a pending one, a shadow register write around that
+       start of frame, ``CTRL.ENABLE`` cleared around a start of frame and
+       set around one at the head of the slice, a COMMIT of a new exposure
+       count around a start of frame whose tag the count judges, and a read
+       and a write of one register
      - ``meet_*``
    * - reset with reads and writes outstanding and in the flush
      - ``reset_mid*``, ``reset_flush``
@@ -220,11 +220,21 @@ meet" gives for its offset, so a fault of the model shows too.
 
 * ``meet_err_clear_at_event`` gives every frame a bad tag in tagged mode,
   so that the bad tag is recorded in the cycle in which the start of frame
-  is handled. Before each placed write ``ERR`` holds bit 9 alone, and the
+  is handled. The placed writes go to ``ERR`` and ``IRQ_STATUS`` in turn,
+  and the sweep has an odd number of offsets, so each register meets every
+  offset. Before a write to ``ERR`` the register holds bit 9 alone, and the
   write clears it. In or before the cycle of the bad tag the bit must stay
   set and ``ERR_FIRST`` must name the new frame. After it ``ERR`` must read
-  0 and ``ERR_FIRST`` must keep the earlier frame, and the next frame then
-  only sets the bit again.
+  0 and ``ERR_FIRST`` must keep the earlier frame.
+* In the same case the interrupt handler leaves ``TAG_ERR`` alone, and the
+  bit stays masked in ``IRQ_ENABLE`` between the placed writes. So the bit
+  is still set from the frame before when a write to ``IRQ_STATUS``
+  clears it. For that write ``IRQ_ENABLE`` holds ``TAG_ERR`` alone.
+  ``TAG_ERR`` must read 1 after a write in or before the cycle of the bad
+  tag and 0 after a later one. ``irq`` is compared in every cycle from the
+  unmasking to the read with the bit of the cycle before, which is set up
+  to the write cycle and set again from the cycle after the bad tag unless
+  the write came later.
 * ``meet_second_commit_at_sof`` commits a change of the output shift and
   the first gain well before the start of frame and then writes ``COMMIT``
   again at the offset. It checks ``STATUS.PENDING`` after the start of
@@ -287,11 +297,13 @@ the generator draws none. Known failing draws can be listed by name in
 What is not run
 ~~~~~~~~~~~~~~~
 
-* An ``OUT_ENABLE`` write in the cycle of a start of frame, a W1C write to
-  ``IRQ_STATUS`` in the cycle of its event and a W1C write to ``ERR`` in the
-  cycle of an error other than a bad tag are not aimed. The harness feeds
-  such meetings to the model in the stated order when they happen by
-  chance.
+* An ``OUT_ENABLE`` write in the cycle of a start of frame is not aimed,
+  and neither are W1C writes to ``ERR`` and ``IRQ_STATUS`` in the cycle of
+  an event other than a bad tag (a geometry code, an error response,
+  ``FRAME_DONE`` or ``COMMIT_TAKEN``). The harness knows the cycle in which
+  a start of frame is handled, but not the cycle in which the front end
+  records a geometry code. It feeds such meetings to the model in the
+  stated order when they happen by chance.
 * Before a disable in mid-frame the harness holds the input until the
   memory is quiet, so that the input slice is empty, because a beat in the
   slice is dropped by the block but was already given to the model. For the
@@ -329,16 +341,16 @@ three jobs and gives:
      - Result
      - Target
    * - lines
-     - 521 of 521 (100 %)
+     - 522 of 522 (100 %)
      - 90 %
    * - branches
-     - 432 of 432 (100 %)
+     - 434 of 434 (100 %)
      - 90 %
    * - cover points of the table below
      - 74 of 74
      - every point
    * - cover points of the unit checkers
-     - 91 of 92, and the 1 listed as unreached
+     - 94 of 95, and the 1 listed as unreached
      - every point hit or listed
 
 Four exclusions leave out lines that no run can execute: the two constant
@@ -366,17 +378,16 @@ The units' own cover points stay in their checkers. After the report,
 ``dv/hdr/coverage/unit_points.py`` reads the same merged data and fails on
 every point of ``dv/hdr/checkers`` that no case hits, unless the point is
 listed with its reason in ``dv/hdr/coverage/unreached.txt``. A listed point
-that is hit fails too, so the list stays current. Two points are listed: a
+that is hit fails too, so the list stays current. One point is listed: a
 frame end at the head of the output FIFO while frames with the output off
-behind an earlier frame end are still being released, and a W1C write to
-``IRQ_STATUS`` in the cycle that records an error code. The W1C write to
-``ERR`` in the cycle that records an error and in the cycle after it is
-reached by ``meet_err_clear_at_event``, and a second ``COMMIT`` in the cycle
-of a start of frame while one is pending by ``meet_second_commit_at_sof``.
-The W1C write to ``IRQ_STATUS`` meets an event only by chance: the raising
-of ``FRAME_DONE`` or ``COMMIT_TAKEN`` in ``out_off_fifteen_behind_stall``,
-and the cycle after a read error is recorded in ``read_error_mid`` and
-``read_error_last_row``.
+behind an earlier frame end are still being released. The W1C writes to
+``ERR`` and ``IRQ_STATUS`` in the cycle that records an error and in the
+cycle after it are reached by ``meet_err_clear_at_event``, and a second
+``COMMIT`` in the cycle of a start of frame while one is pending by
+``meet_second_commit_at_sof``. A W1C write to ``IRQ_STATUS`` meets other
+events only by chance: the raising of ``FRAME_DONE`` or ``COMMIT_TAKEN`` in
+``out_off_fifteen_behind_stall``, and the cycle after a read error is
+recorded in ``read_error_mid`` and ``read_error_last_row``.
 
 A row of several points matches the names that add a number to it
 (``c_tag`` matches ``c_tag_0`` to ``c_tag_3``). Each point must be hit at

@@ -1290,25 +1290,26 @@ void HdrBench::handle_irq() {
     fail("FRAME_DONE is clear although a frame ended at cycle %llu", static_cast<unsigned long long>(last_end));
   }
 
-  // Each other bit needs an event of its kind
+  // Each other bit needs an event of its kind, and a bit that a sweep owns is left to the sweep
+  const uint32_t handled = status & ~irq_owned_;
   uint64_t geometry = 0;
   for (uint32_t code = 1; code <= 6; ++code) geometry += model_.error_count(code);
-  if (status & DPL_HDR_IRQ_GEOM_ERR && ++geom_seen_ > geometry)
+  if (handled & DPL_HDR_IRQ_GEOM_ERR && ++geom_seen_ > geometry)
     fail("GEOM_ERR is set more often (%llu) than geometry errors were recorded (%llu)",
          static_cast<unsigned long long>(geom_seen_), static_cast<unsigned long long>(geometry));
   const uint64_t memory_errors = model_.error_count(7) + model_.error_count(8);
-  if (status & DPL_HDR_IRQ_MEM_ERR && ++mem_seen_ > memory_errors)
+  if (handled & DPL_HDR_IRQ_MEM_ERR && ++mem_seen_ > memory_errors)
     fail("MEM_ERR is set more often (%llu) than error responses were taken (%llu)",
          static_cast<unsigned long long>(mem_seen_), static_cast<unsigned long long>(memory_errors));
-  if (status & DPL_HDR_IRQ_TAG_ERR && ++tag_seen_ > model_.error_count(9))
+  if (handled & DPL_HDR_IRQ_TAG_ERR && ++tag_seen_ > model_.error_count(9))
     fail("TAG_ERR is set more often (%llu) than bad tags were recorded (%llu)",
          static_cast<unsigned long long>(tag_seen_), static_cast<unsigned long long>(model_.error_count(9)));
-  if (status & DPL_HDR_IRQ_COMMIT_TAKEN && ++commits_seen_ > model_.commits_taken())
+  if (handled & DPL_HDR_IRQ_COMMIT_TAKEN && ++commits_seen_ > model_.commits_taken())
     fail("COMMIT_TAKEN is set more often (%llu) than frames took a commit (%llu)",
          static_cast<unsigned long long>(commits_seen_), static_cast<unsigned long long>(model_.commits_taken()));
 
   // Clear what was read
-  write(DPL_HDR_IRQ_STATUS, status);
+  write(DPL_HDR_IRQ_STATUS, handled);
   if (status & DPL_HDR_IRQ_FRAME_DONE) {
     clear_taken_cycle_ = write_taken_cycle_;
     clear_done_cycle_ = write_done_cycle_;
@@ -1339,7 +1340,7 @@ void HdrBench::handle_irq() {
     fail("STATUS.EXPO reads %u, the model %u", expo, model_.status_expo());
 
   // An error shows in ERR, and the first one in ERR_FIRST
-  if (status & (DPL_HDR_IRQ_GEOM_ERR | DPL_HDR_IRQ_MEM_ERR | DPL_HDR_IRQ_TAG_ERR)) {
+  if (handled & (DPL_HDR_IRQ_GEOM_ERR | DPL_HDR_IRQ_MEM_ERR | DPL_HDR_IRQ_TAG_ERR)) {
     const uint32_t err = read(DPL_HDR_ERR);
     if (err & ~model_.err_bits()) fail("ERR reads 0x%03x, the model has recorded 0x%03x", err, model_.err_bits());
     if (err == 0 && !err_written_) fail("an error bit of IRQ_STATUS is set with ERR reading 0");
@@ -1668,6 +1669,12 @@ int HdrBench::run() {
     commit(source_set_, "of the first configuration");
     if (options_.event != HdrEvent::enable_mid) set_ctrl(true, options_.out_enable);
     else set_ctrl(false, options_.out_enable);
+
+    // Mask TAG_ERR for the error sweep, which clears the bit itself and unmasks it around each of its writes
+    if (options_.event == HdrEvent::err_sweep) {
+      irq_owned_ = DPL_HDR_IRQ_TAG_ERR;
+      write(DPL_HDR_IRQ_ENABLE, DPL_HDR_IRQ_ALL & ~irq_owned_);
+    }
 
     // The sweep learns how long a start of frame takes from the source to the front end
     if (options_.sweep_event()) {

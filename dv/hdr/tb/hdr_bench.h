@@ -179,6 +179,7 @@ class HdrBench {
   void sweep_wait_take(uint64_t takes, uint64_t release);
   void sweep_count(int64_t measured, const char* outcome);
   void sweep_err();
+  void sweep_irq_clear();
   void sweep_second_commit();
   void follow_second_commit();
   bool sweep_wait_head(uint64_t takes, uint64_t drops, uint64_t release);
@@ -191,6 +192,8 @@ class HdrBench {
   void sweep_tag_commit();
   void sweep_read_write();
   void report_sweep();
+  void report_offsets(const char* what, const std::map<int64_t, uint32_t>& offsets,
+                      const std::map<int64_t, std::string>& outcomes);
   void do_reset();
   uint32_t tag_of(uint32_t frame) const;
   std::vector<uint16_t> source_pixels(uint32_t frame, uint32_t width, uint32_t height);
@@ -289,6 +292,7 @@ class HdrBench {
   uint64_t commits_seen_ = 0;
   uint32_t empty_handlers_ = 0;
   uint32_t expo_at_read_ = 3;
+  uint32_t irq_owned_ = 0;  // bits that a sweep clears itself, masked between its writes
 
   // Events
   bool event_done_ = false;
@@ -305,6 +309,8 @@ class HdrBench {
   uint32_t sweep_hits_ = 0;
   uint32_t sweep_taken_ = 0;
   bool err_written_ = false;
+  std::map<int64_t, uint32_t> irq_clear_offsets_;
+  std::map<int64_t, std::string> irq_clear_outcomes_;
   bool follow_pending_ = false;
   bool follow_takes_ = false;
   int64_t follow_offset_ = 0;

@@ -125,18 +125,22 @@ void HdrBench::sweep_commit() {
        offset);
 }
 
-// W1C write to ERR around a bad tag
+// W1C write to ERR or IRQ_STATUS around a bad tag
 
 void HdrBench::sweep_err() {
   if (!sweep_ready()) return;
 
-  // A clear after the last bad tag left ERR at 0, so let this frame set the bit again first
-  if (model_.err_bits() != kBadTagBit) {
-    note("sweep: ERR reads 0x%03x in the model, so frame %llu only records its bad tag", model_.err_bits(),
-         static_cast<unsigned long long>(model_.frames_started()));
-    release_at_ = cycle_ + 1;
+  // Alternate between ERR and IRQ_STATUS. The offsets repeat after an odd number of writes, so both registers
+  // meet every offset.
+  if (sweep_step_ % 2 == 1) {
+    sweep_irq_clear();
     return;
   }
+
+  // The bad tag of the frame before set bit 9 again after any earlier clear
+  if (model_.err_bits() != kBadTagBit)
+    fail("model: ERR 0x%03x before the clear at frame %llu, not bit 9 alone", model_.err_bits(),
+         static_cast<unsigned long long>(model_.frames_started()));
 
   // Clear the only bit set at an offset from the next bad tag
   const uint32_t first_before = model_.err_first();
@@ -172,6 +176,58 @@ void HdrBench::sweep_err() {
        "0x%03x, ERR_FIRST 0x%08x",
        static_cast<long long>(written), static_cast<long long>(measured), frame,
        static_cast<unsigned long long>(last_take_cycle_), offset, err, first);
+}
+
+void HdrBench::sweep_irq_clear() {
+  // Unmask TAG_ERR alone, so that irq follows that bit only
+  write(DPL_HDR_IRQ_ENABLE, DPL_HDR_IRQ_TAG_ERR);
+  const uint64_t unmasked = write_taken_cycle_;
+
+  // Clear TAG_ERR, which the last bad tag left set, at an offset from the next bad tag
+  const int offset = sweep_next_offset();
+  const uint64_t takes = takes_total_;
+  const uint64_t release = sweep_release(offset - 1);
+  write(DPL_HDR_IRQ_STATUS, DPL_HDR_IRQ_TAG_ERR, 0xF, true);
+  const int64_t written = static_cast<int64_t>(write_taken_cycle_);
+  sweep_wait_take(takes, release);
+  const int64_t recorded = static_cast<int64_t>(last_take_cycle_);
+  const int64_t measured = written - recorded;
+  for (int k = 0; k < kSettle; ++k) tick();
+  ++tag_seen_;
+
+  // A clear in or before the cycle of the bad tag leaves the bit set
+  const bool kept = measured <= 0;
+  const uint32_t status = read(DPL_HDR_IRQ_STATUS);
+  const uint64_t sampled = read_address_cycle_ + 1;
+  if (((status & DPL_HDR_IRQ_TAG_ERR) != 0) != kept)
+    fail("IRQ_STATUS reads 0x%02x after a clear %lld cycles from the bad tag of frame %u in cycle %lld, TAG_ERR "
+         "should be %d",
+         status, static_cast<long long>(measured), model_.frame_count() - 1, static_cast<long long>(recorded), kept);
+
+  // The bit is set up to the clear, and again from the cycle after the bad tag unless the clear came later.
+  // irq follows it one cycle late.
+  for (uint64_t cycle = unmasked + 2; cycle <= sampled; ++cycle) {
+    const int64_t bit_cycle = static_cast<int64_t>(cycle) - 1;
+    const bool set = bit_cycle <= written || (kept && bit_cycle > recorded);
+    if (irq_trace_[cycle] != set) {
+      fail("irq is %d in cycle %llu with IRQ_ENABLE 0x%02x, after a clear of TAG_ERR in cycle %lld and a bad tag "
+           "in cycle %lld, not %d",
+           static_cast<int>(irq_trace_[cycle]), static_cast<unsigned long long>(cycle), DPL_HDR_IRQ_TAG_ERR,
+           static_cast<long long>(written), static_cast<long long>(recorded), set);
+      break;
+    }
+  }
+  write(DPL_HDR_IRQ_ENABLE, DPL_HDR_IRQ_ALL & ~irq_owned_);
+
+  ++irq_clear_offsets_[measured];
+  const char* outcome = "TAG_ERR cleared after the bad tag set it, irq low";
+  if (measured == 0) outcome = "TAG_ERR stays set, irq high";
+  if (measured < 0) outcome = "TAG_ERR cleared, then set again by the bad tag, irq low in between";
+  irq_clear_outcomes_[measured] = outcome;
+  note("sweep: IRQ_STATUS cleared in cycle %lld, %lld cycles from the bad tag of frame %u in cycle %lld (aimed at %d): "
+       "IRQ_STATUS 0x%02x",
+       static_cast<long long>(written), static_cast<long long>(measured), model_.frame_count() - 1,
+       static_cast<long long>(recorded), offset, status);
 }
 
 // Second COMMIT around a start of frame that takes a pending one
@@ -490,12 +546,7 @@ void HdrBench::report_sweep() {
   if (options_.event == HdrEvent::read_write_sweep)
     what = "a register write around a read of it, offset (write - read sample)";
   if (!what) return;
-  std::printf("dpl_hdr_tb: sweep of %s: count:", what);
-  for (const auto& entry : sweep_offsets_) std::printf(" %lld:%u", static_cast<long long>(entry.first), entry.second);
-  std::printf("; %u in the same cycle, %llu commits taken\n", sweep_hits_,
-              static_cast<unsigned long long>(model_.commits_taken()));
-  for (const auto& entry : sweep_outcomes_)
-    std::printf("dpl_hdr_tb: offset %lld expects: %s\n", static_cast<long long>(entry.first), entry.second.c_str());
+  report_offsets(what, sweep_offsets_, sweep_outcomes_);
   if (sweep_hits_ == 0) fail("no write of the sweep met its event in one cycle");
 
   // The later sweeps also need the cycles on either side
@@ -503,4 +554,24 @@ void HdrBench::report_sweep() {
     for (int64_t offset = -1; offset <= 1; offset += 2)
       if (sweep_offsets_.count(offset) == 0)
         fail("no write of the sweep was placed %lld cycles from its event", static_cast<long long>(offset));
+
+  // The IRQ_STATUS clears of the error sweep need the same three cycles
+  if (options_.event == HdrEvent::err_sweep) {
+    report_offsets("the IRQ_STATUS clear around the bad tag, offset (write - bad tag)", irq_clear_offsets_,
+                   irq_clear_outcomes_);
+    for (int64_t offset = -1; offset <= 1; ++offset)
+      if (irq_clear_offsets_.count(offset) == 0)
+        fail("no IRQ_STATUS clear was placed %lld cycles from the bad tag", static_cast<long long>(offset));
+  }
+}
+
+void HdrBench::report_offsets(const char* what, const std::map<int64_t, uint32_t>& offsets,
+                              const std::map<int64_t, std::string>& outcomes) {
+  const auto same = offsets.find(0);
+  std::printf("dpl_hdr_tb: sweep of %s: count:", what);
+  for (const auto& entry : offsets) std::printf(" %lld:%u", static_cast<long long>(entry.first), entry.second);
+  std::printf("; %u in the same cycle, %llu commits taken\n", same == offsets.end() ? 0 : same->second,
+              static_cast<unsigned long long>(model_.commits_taken()));
+  for (const auto& entry : outcomes)
+    std::printf("dpl_hdr_tb: offset %lld expects: %s\n", static_cast<long long>(entry.first), entry.second.c_str());
 }

@@ -16,7 +16,7 @@ enum class HdrEvent {
   early_commit,         // a pending commit meets an early start of frame
   commit,               // a commit between frames, of the kind in commit_kind
   commit_sweep,         // COMMIT written over a window of cycles around each start of frame
-  err_sweep,            // ERR cleared over a window of cycles around each bad tag
+  err_sweep,            // ERR and IRQ_STATUS cleared in turn over a window of cycles around each bad tag
   second_commit_sweep,  // a second COMMIT over a window around each start of frame that takes the first
   shadow_sweep,         // OUT written over a window around each start of frame that takes a commit
   disable_sweep,        // ENABLE cleared over a window around each start of frame
