@@ -40,5 +40,17 @@ foreach clock [all_clocks] {
 # corners' spread each at the fast corner, so this pass, before global
 # routing, may add up to two fifths.
 estimate_parasitics -placement
+
+# Extra hold padding of the outputs
+# Pad the outputs for hold by 60 ps more than the rest, through the
+# uncertainty from the block's clock to the port clock, then take that back
+# so that later steps and reports time the constraints as written. At the
+# fast corner every output carries the routed tree's difference from the
+# placement estimate against the one port latency, and the common margin
+# left outputs of the mono block up to 24 ps short.
+set port_clock [get_clocks aclk_ports]
+set block_clock [get_clocks aclk]
+set_clock_uncertainty -hold -from $block_clock -to $port_clock 100
 repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN) -max_buffer_percent 40 -verbose
+unset_clock_uncertainty -hold -from $block_clock -to $port_clock
 detailed_placement
