@@ -54,7 +54,10 @@ routing and after detailed routing, with the extracted parasitics of the
 routed block. The port delays refer to a virtual clock that takes the clock
 tree's insertion delay, because the neighbours' registers are clocked by the
 same tree. From global routing on, one latency midway between the two
-corners' trees serves both corners.
+corners' trees serves both corners. The hold repair before global routing
+pads the outputs by 60 ps more than the other ends, because at the fast
+corner each output carries the routed tree's difference from the placement
+estimate against that latency.
 
 The following were not run, and a tape-out needs them:
 

@@ -1,4 +1,4 @@
-# Dipolog-ISP 1.1
+# Dipolog-ISP 1.2
 
 Dipolog-ISP is a polarization image signal processor for sensors with a 2×2
 micropolarizer mosaic. It takes four pixels a clock of RAW8, RAW10 or RAW12
@@ -16,9 +16,20 @@ AXI4 write master. Firmware controls it over AXI4-Lite.
  s_axil ◄──► dpl_reg: shadow and active registers, table windows, statistics read-out, irq
 ```
 
-This is release 1.1 (`VERSION` reads 0x00010001). The specification is
+This is release 1.2 (`VERSION` reads 0x00010002). The specification is
 [doc/interface.rst](doc/interface.rst). The register header for software is
-[sw/dpl_regs.h](sw/dpl_regs.h).
+[sw/dpl_regs.h](sw/dpl_regs.h). Release 1.2 mends three faults of 1.1:
+
+- `FORMAT.HALF` now acts in superpixel mode only, as specified. In bilinear
+  and edge modes it moved the calibration position to (2x + x0, 2y + y0)
+  and halved the statistics tiles (`half_ignored_*`).
+- `STATUS.IDLE` now reads 1 after a frame whose last line has no `tlast`,
+  once the frame is done, without waiting for a further `tlast` or start
+  of frame (`idle_last_line_no_eol_*`).
+- A W1C write to `ERR` or to `IRQ_STATUS.GEOM_ERR` in the cycle after the
+  event that records a geometry code now clears the bit, and `ERR_FIRST`
+  keeps its value, because a code counts from the front end's cycle
+  (`meet_err_clear_at_geom_code`).
 
 Drive `aresetn` of each block from a reset synchronizer flop on the
 block's clock tree, placed beside the block: the block gates its port
@@ -167,28 +178,28 @@ alone, and an "all" edge also steps DoLP and AoLP.
 ### Synthesis and layout
 
 Synthesis for ASAP7 at the slow corner (`make synth`, 1,876 ps clock) gives
-264,428 cells, 69,564 of them registers, and 127,901 µm², macros included.
-Its layout estimate meets the clock with 17 ps to spare. The synthesis tool
-trades spare time for area once the clock is met, so that margin is small
-by construction.
+261,264 cells, 69,572 of them registers, and 127,730 µm², macros included.
+Its layout estimate meets the clock with 3 ps to spare, on the calibration
+unit's reciprocal path. The synthesis tool trades spare time for area once
+the clock is met, so that margin is small by construction.
 
 | Unit | Cells | Area (µm²) |
 | --- | --- | --- |
-| `dpl_reg` | 8,852 | 1,341 |
-| `dpl_fe` | 19,948 | 29,269 |
-| `dpl_dms` | 22,340 | 18,224 |
-| `dpl_cal` | 93,935 | 34,411 |
-| `dpl_pol` | 31,896 | 5,610 |
-| `dpl_map` | 41,623 | 5,252 |
-| `dpl_sts` | 17,874 | 22,918 |
-| `dpl_dma` | 27,919 | 10,872 |
+| `dpl_reg` | 8,704 | 1,334 |
+| `dpl_fe` | 20,135 | 29,273 |
+| `dpl_dms` | 22,309 | 18,223 |
+| `dpl_cal` | 92,183 | 34,317 |
+| `dpl_pol` | 32,022 | 5,616 |
+| `dpl_map` | 41,055 | 5,227 |
+| `dpl_sts` | 17,878 | 22,914 |
+| `dpl_dma` | 26,945 | 10,823 |
 
 The memories map to 120 single-port 128 × 64 macros, 119 single-port
 256 × 32 macros and 25 register-file 128 × 64 macros.
 
 `make pnr` lays out the whole block, not unit by unit, because floorplan
 and macro placement of the whole block take under a minute and the flow
-completes in about 15 minutes on 8 cores. It runs the stock OpenROAD flow
+completes in about 8 minutes on 8 cores. It runs the stock OpenROAD flow
 scripts for ASAP7 with the router, from `syn/pnr/config.mk` and
 `syn/dpl_top.sdc`, at 1,876 ps, and times every step at the slow (WC) and
 fast (BC) corners.
@@ -198,18 +209,24 @@ fast (BC) corners.
 | unrouted nets | 0 | 0 |
 | router DRC violations | 0 | 0 |
 | ports with separate minimum and maximum delays | all | 551 of 551 |
-| setup WNS / TNS, WC | ≥ 0 | +104.0 ps / 0 |
-| hold WNS / TNS, WC | ≥ 0 | +82.9 ps / 0 |
-| setup WNS / TNS, BC | ≥ 0 | +369.5 ps / 0 |
-| hold WNS / TNS, BC | ≥ 0 | +8.6 ps / 0 |
-| area, utilization | | 147,401 µm², 45.1 % |
+| setup WNS / TNS, WC | ≥ 0 | +2.9 ps / 0 |
+| hold WNS / TNS, WC | ≥ 0 | +77.4 ps / 0 |
+| setup WNS / TNS, BC | ≥ 0 | +319.2 ps / 0 |
+| hold WNS / TNS, BC | ≥ 0 | +21.9 ps / 0 |
+| area, utilization | | 146,985 µm², 45.0 % |
 
-The worst setup path at WC runs inside the polarization unit's gain
-product, and the worst hold path at BC from the register block's read
-state to `s_axil_rvalid`.
+The worst setup path at WC runs from `s_axil_wvalid` into the AXI4-Lite
+port's write data register, and the worst hold path at BC from the
+register block's read data to `s_axil_rdata`. Hold repair adds about
+142,700 buffers.
 The port delays refer to a virtual clock that takes the clock tree's
 insertion delay (the neighbours' registers are clocked by the same tree),
 and one latency, midway between the corners' trees, serves both corners.
+Before global routing the outputs are padded for hold by 60 ps more than
+the other ends, because at the fast corner each output carries the routed
+tree's difference from the placement estimate against that latency. The
+first layout of release 1.2, with the common margin of 45 ps alone, left
+49 outputs up to 24.2 ps short at BC.
 
 The release checks of `doc/signoff.rst` passed on this layout. The
 equivalence checker proves both the synthesized netlist and the routed
@@ -593,11 +610,14 @@ hang in the specified range of operation.
 - The layout's port timing uses one port clock latency for both corners,
   midway between the corners' clock trees, so each corner's port paths are
   timed against a latency up to about 160 ps from its own tree. Hold at the
-  fast corner has 8.6 ps to spare in the mono block and 18.3 ps in the HDR
-  block (4.9 ps on an earlier layout of it), and hold repair adds about
-  144,000 buffers to the mono block, about 25,500 to the color-polarization
-  demosaic and about 31,800 to the HDR block, most of them at macro data
-  pins and output ports. `aresetn` reaches the port readies
+  fast corner has 21.9 ps to spare in the mono block, with the outputs
+  padded 60 ps more than the other ends before global routing, and 18.3 ps
+  in the HDR block's release 1.0 layout, which had no such padding. Hold
+  repair adds about 142,700 buffers to the mono block, about 25,500 to the
+  color-polarization demosaic and about 31,800 to the HDR block, most of
+  them at macro data pins and output ports. Setup at the slow corner has
+  2.9 ps to spare in the mono block, on the input path from
+  `s_axil_wvalid`, whose hold padding at the slow corner lengthens it. `aresetn` reaches the port readies
   through the reset's buffer tree, which the specification's combinational
   gating needs.
 - Synthesis merges the per-coefficient copies of the calibration unit's
