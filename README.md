@@ -148,9 +148,9 @@ default seed. The targets are those of the requirements.
 | worst DoLP16 error inside the accuracy bounds, 8, 10 and 12 bits | ≤ 32 codes (2⁻¹¹) | 4.80, 5.00 and 4.88 codes; 7.23 over every s0 mantissa | `make pol-study` |
 | worst AoLP16 error inside the accuracy bounds, 8, 10 and 12 bits | ≤ 0.05° | 0.0034°, 0.0036° and 0.0036° | `make pol-study` |
 | polarization RTL against the study's fixed-point model | bit-exact | bit-exact on 200,000 vectors a seed | `make pol-unit` |
-| RTL line coverage (Verilator points, after the listed exclusions) | ≥ 90 % | 99.9 % (90.3 % without the exclusions) | `make coverage` |
+| RTL line coverage (Verilator points, after the listed exclusions) | ≥ 90 % | 99.9 % (90.6 % without the exclusions) | `make coverage` |
 | RTL branch coverage | ≥ 90 % | 99.5 % (99.3 % without the exclusions) | `make coverage` |
-| test plan cover points | all hit | 75 of 75 | `make coverage` |
+| test plan cover points | all hit | 84 of 84 | `make coverage` |
 | mutants killed or waived | 30 of 30, at most 2 waived | 26 killed, 2 proved equivalent, 2 waived (rows 8 and 26) | `make mutants` |
 
 `doc/pol_study.rst` describes the accuracy sweep. The top-level suite also
@@ -484,8 +484,8 @@ build/hdr/obj/Vdpl_hdr_tb --scene moving --w 5328 --h 64 --expo-count 3 --tagged
 | noise reduction after 32 frames against the filter's theory | ratio within 1 ± 0.074 | dark 2.89× (theory 2.91×) and bright 3.99× (4.00×) with two exposures, 2.67× (2.69×) and 3.16× (3.16×) with three | `make hdr-quality` |
 | pixels clipped in every exposure, frames off the full-scale code | 0 | 0 of 144 frames | `make hdr-quality` |
 | moving scenes, pixels more than one exposure cycle behind, blocks split by the decision | 0 | 0 and 0 in both grid phases tried | `make hdr-quality` |
-| RTL line and branch coverage | ≥ 90 % | 100 % of 521 line and 432 branch points, after 4 listed exclusions | `make hdr-coverage` |
-| test plan cover points | all hit | 68 of 68, and 89 of the unit checkers' 92 (3 listed as unreached) | `make hdr-coverage` |
+| RTL line and branch coverage | ≥ 90 % | 100 % of 522 line and 434 branch points, after 4 listed exclusions | `make hdr-coverage` |
+| test plan cover points | all hit | 74 of 74, and 94 of the unit checkers' 95 (1 listed as unreached) | `make hdr-coverage` |
 | mutants killed or waived | 30 of 30, at most 2 waived | 27 killed, 3 proved equivalent, none waived | `make hdr-mutants` |
 
 `make formal-hdr` proves without a bound, by k-induction or PDR, the
@@ -631,7 +631,7 @@ hang in the specified range of operation.
   gate fault in the DMA, in a job without the reset cycle, ended undecided
   at the 3,600 s budget. An undecided run fails the check.
 - The coverage figures come from the top-level suite only; the unit
-  testbenches are not merged in. Line coverage is 90.3 % before the
+  testbenches are not merged in. Line coverage is 90.6 % before the
   exclusions of `dv/coverage/exclusions.txt`, most of which is the
   calibration reciprocal table, of which a frame reads one entry.
 - The cover point of bursts cut at a 4 KB boundary judges from the burst's
