@@ -359,30 +359,29 @@ to 10 register-file 64 × 64 macros.
 
 `make cpd-pnr` lays out the whole block from the same layout settings
 (`syn/pnr/config.mk`) and constraints (`syn/dpl_top.sdc`) as the mono
-block, at 1,876 ps, in about 8 minutes on 4 cores. The table below is of
-release 1.0 before its geometry checker and AXI4-Lite port moved into
-shared modules. Release 1.1 has not been laid out (see the known issues).
+block, at 1,876 ps, in about 8 minutes on 4 cores.
 
 | Result | Target | Measured (`make cpd-pnr`) |
 | --- | --- | --- |
 | unrouted nets | 0 | 0 |
 | router DRC violations | 0 | 0 |
 | ports with separate minimum and maximum delays | all | 834 of 834 |
-| setup WNS / TNS, WC | ≥ 0 | +148.9 ps / 0 |
-| hold WNS / TNS, WC | ≥ 0 | +80.0 ps / 0 |
-| setup WNS / TNS, BC | ≥ 0 | +441.6 ps / 0 |
-| hold WNS / TNS, BC | ≥ 0 | +22.0 ps / 0 |
-| area, utilization | | 36,468 µm², 44.0 % |
+| setup WNS / TNS, WC | ≥ 0 | +94.4 ps / 0 |
+| hold WNS / TNS, WC | ≥ 0 | +100.9 ps / 0 |
+| setup WNS / TNS, BC | ≥ 0 | +421.8 ps / 0 |
+| hold WNS / TNS, BC | ≥ 0 | +6.1 ps / 0 |
+| area, utilization | | 36,678 µm², 44.0 % |
 
-The worst setup path runs from `m_axis_stokes_tready` into the register
-block's count of frames done, and the worst hold path at BC from the output
-FIFO to a `tdata` port. Hold repair adds about 25,500 buffers, most of them
-at the line-buffer macros' data pins and the 576 output bits, because the
-one port clock latency is about 100 ps later than the fast corner's tree.
+The worst setup path at WC runs from the register block's white-balance
+gain into the Stokes products, and the worst hold path at BC from the
+output FIFO to a `tdata` port. Hold repair adds about 27,900 buffers, most
+of them at the line-buffer macros' data pins and the 576 output bits,
+because the one port clock latency is about 100 ps later than the fast
+corner's tree.
 
-For release 1.1 the equivalence checker proves the synthesized netlist
-equal to the RTL (`make cpd-equiv`, 20 s; the routed netlist of 1.0 was
-proved alike), the synthesized netlist leaves reset from unknown state with every control output known
+The equivalence checker proves the synthesized and the routed netlists
+equal to the RTL (`make cpd-equiv`, under a minute each), the synthesized
+netlist leaves reset from unknown state with every control output known
 and reads every register's reset value (`make cpd-gl-reset`), and it passes
 a bilinear 64 × 8 and a superpixel 68 × 9 case over two frames against the
 reference model (`make cpd-gl-test`).
@@ -526,8 +525,8 @@ output FIFOs to 6 register-file 64 × 64 macros (4 and 2).
 past 40,000 cells, because the flow completes in 4 to 9 minutes on 4 cores.
 It uses the same layout settings (`syn/pnr/config.mk`) and constraints
 (`syn/dpl_top.sdc`) as the other two blocks, at 1,876 ps. The table below
-is of release 1.0. Release 1.1 has not been laid out (see the known
-issues).
+is of release 1.0. The layout of release 1.1 misses setup at the slow
+corner by 16.4 ps at one input path (see the known issues).
 
 | Result | Target | Measured (`make hdr-pnr`) |
 | --- | --- | --- |
@@ -610,16 +609,17 @@ hang in the specified range of operation.
 - The layout's port timing uses one port clock latency for both corners,
   midway between the corners' clock trees, so each corner's port paths are
   timed against a latency up to about 160 ps from its own tree. Hold at the
-  fast corner has 21.9 ps to spare in the mono block, with the outputs
-  padded 60 ps more than the other ends before global routing, and 18.3 ps
-  in the HDR block's release 1.0 layout, which had no such padding. Hold
-  repair adds about 142,700 buffers to the mono block, about 25,500 to the
-  color-polarization demosaic and about 31,800 to the HDR block, most of
-  them at macro data pins and output ports. Setup at the slow corner has
-  2.9 ps to spare in the mono block, on the input path from
-  `s_axil_wvalid`, whose hold padding at the slow corner lengthens it. `aresetn` reaches the port readies
-  through the reset's buffer tree, which the specification's combinational
-  gating needs.
+  fast corner has 21.9 ps to spare in the mono block and 6.1 ps in the
+  color-polarization demosaic, with the outputs padded 60 ps more than the
+  other ends before global routing, and 18.3 ps in the HDR block's release
+  1.0 layout, which had no such padding. Hold repair adds about 142,700
+  buffers to the mono block, about 27,900 to the color-polarization
+  demosaic and about 31,800 to the HDR block's release 1.0, most of them at
+  macro data pins and ports. Setup at the slow corner has 2.9 ps to spare
+  in the mono block, on the input path from `s_axil_wvalid`, whose hold
+  padding at the slow corner lengthens it. `aresetn` reaches the port
+  readies through the reset's buffer tree, which the specification's
+  combinational gating needs.
 - Synthesis merges the per-coefficient copies of the calibration unit's
   reciprocal, fraction and offset registers, so one register drives all 12
   multipliers, and that path is the latest in synthesis.
@@ -666,20 +666,17 @@ hang in the specified range of operation.
 - Color-polarization demosaic: Verilator counts 311 line and 248 branch
   points in the block, one per block of statements, so its 100 % is a
   coarse measure. The unit testbenches are not merged into the figures.
-- The color-polarization demosaic's layout figures in its section are of
-  release 1.0, measured before its geometry checker and AXI4-Lite port
-  moved into shared modules (`make cpd-move-equiv` proves that move left
-  the RTL unchanged). Release 1.1 has not been laid out. A layout of the
-  moved 1.0 RTL (`make cpd-pnr`, 62,310 cells in synthesis) met every check
-  except hold at the fast corner: -9.2 ps at 82 output ports
-  (`m_axis_stokes_tdata`, from the output FIFO) with the shared hold margin
-  of 45 ps, and, at the second attempt with a margin of 60 ps, -2.5 ps at
-  one output port, with setup +42.1 ps at WC. The cause is the one port
-  clock latency for both corners below, which leaves the output ports' hold
-  at the fast corner with almost no room.
-- HDR merge and temporal denoiser: the layout figures in its section are of
-  release 1.0. Release 1.1, whose synthesis estimate meets the clock with
-  2 ps to spare, has not been laid out.
+- HDR merge and temporal denoiser: the layout of release 1.1 (`make
+  hdr-pnr`, 48,591 cells in synthesis, whose estimate meets the clock with
+  2 ps to spare) misses setup at the slow corner by 16.4 ps at one end,
+  from `s_axis_video_tvalid` into the input slice's skid register, and
+  meets every other check (hold +7.8 ps at BC). That input path carries
+  about 700 ps of hold buffers at the slow corner, which the one port clock
+  latency for both corners forces on the inputs. Without the extra output
+  padding before global routing the same netlist missed setup at WC by
+  25.7 ps and hold at BC by 16.7 ps. The layout figures in the block's section are of
+  release 1.0, and the routed netlist of 1.1 has not been proved equal to
+  the RTL.
 - The two companion blocks share the geometry checker and the AXI4-Lite
   port (`rtl/dpl_geom_check.v`, `rtl/dpl_axil_port.v`), but these and the
   demosaic's line buffer still repeat the mono block's logic, and the
