@@ -171,10 +171,12 @@ block may be laid out at a reduced size or unit by unit. The block is still
 laid out whole, with its 113 memory macros (99 single-port 128 × 64 macros
 in the motion unit's row buffers, 8 register-file 128 × 64 macros in the
 read unit and 6 register-file 64 × 64 macros in the write and output units),
-because the flow completes in 4 to 9 minutes on 4 cores. The whole block
-met every criterion in each run, so no unit was laid out alone.
+because the flow completes in 4 to 9 minutes on 4 cores. Release 1.0 met
+every criterion laid out whole, so no unit was laid out alone. The layout
+of release 1.1 misses setup at the slow corner by 16.4 ps at one input path
+and meets every other criterion.
 
-Hold repair adds about 31,800 buffers: 109 in the floorplan, 13,570 after
+In release 1.0, hold repair adds about 31,800 buffers: 109 in the floorplan, 13,570 after
 the clock tree, where the flow's own cap stops it, 16,790 in the hook before
 global routing and 1,296 after global routing. The worst hold path at the
 fast corner runs from the output FIFO to a ``m_axis_video_tdata`` bit.
