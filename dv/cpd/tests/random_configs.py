@@ -135,7 +135,8 @@ def load_mono_random(runner):
                                                   os.path.join(HERE, "..", "..", "tests", "random_configs.py"))
     module = importlib.util.module_from_spec(spec)
     spec.loader.exec_module(module)
-    module.draw = draw
+    # The loop also hands the draw a second stream, which only the mono draw uses
+    module.draw = lambda rng, mode, side: draw(rng, mode)
     module.BUDGET = BUDGET
     module.command_for = runner.command_for
     return module
