@@ -224,9 +224,7 @@ insertion delay (the neighbours' registers are clocked by the same tree),
 and one latency, midway between the corners' trees, serves both corners.
 Before global routing the outputs are padded for hold by 60 ps more than
 the other ends, because at the fast corner each output carries the routed
-tree's difference from the placement estimate against that latency. The
-first layout of release 1.2, with the common margin of 45 ps alone, left
-49 outputs up to 24.2 ps short at BC.
+tree's difference from the placement estimate against that latency.
 
 The release checks of `doc/signoff.rst` passed on this layout. The
 equivalence checker proves both the synthesized netlist and the routed
