@@ -108,8 +108,11 @@ names with their versions and commands.
 | `make equiv` | equivalence of a synthesized or routed netlist (`EQ_NETLIST=`) with the RTL |
 
 `.ci/run` installs the Python packages and runs
-`make lint test elab coverage formal mutants`. The release steps (`make
-synth`, `pnr`, `gl-test`, `gl-reset` and `equiv`) run outside it.
+`make lint test elab coverage formal mutants` with as many jobs as the
+machine has cores. On a clean clone with an empty HOME it took 22 minutes
+on 8 cores and 37 minutes on 2 (the same run under `taskset -c 0,1`). The
+release steps (`make synth`, `pnr`, `gl-test`, `gl-reset` and `equiv`) run
+outside it.
 `tools/README.rst` names the tools that run each step.
 
 The testbench binary takes the scene and configuration on its command line,
