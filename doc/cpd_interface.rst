@@ -188,7 +188,9 @@ of frame carry the number of the frame that it cuts short. Codes recorded in one
 in increasing order. Codes 3 and 4 of an early start of frame are recorded
 in the cycle in which the front end first sees that beat and starts the
 padding, so a later disable or the wait at the barrier does not change
-them.
+them. The front end does not look at its input while it pads a short line,
+so a start of frame that arrives then is first seen in the cycle after the
+line's last pad beat.
 
 A padded pixel is a pixel of value zero with neither flag. A ``tuser`` beat
 that starts a frame also starts its first line. Lines whose ``tlast`` comes

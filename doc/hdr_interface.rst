@@ -196,7 +196,9 @@ records code 2 alone (code 3 alone if a start of frame ends it), and the H
 lines of ``NO_SOF`` are counted after the ``tlast`` that ends it. A line that
 needs both the W/4-th beat rule and a start of frame records codes 3 and 4.
 Codes 3 and 4 of an early start of frame are recorded in the cycle in which
-the front end first sees that beat and starts the padding.
+the front end first sees that beat and starts the padding. The front end
+does not look at its input while it pads a short line, so a start of frame
+that arrives then is first seen in the cycle after the line's last pad beat.
 
 A pad beat carries no samples. Its pixels keep their state unchanged (see
 "Merge"), and their output pixels come from that state. A start-of-frame
@@ -770,8 +772,9 @@ requests close together but no case puts them into one cycle on purpose.
    * - ``EXPO.SYNC`` committed in tagged mode
      - no effect on the index
      - ``sync_commit_tagged``
-   * - W1C write cycle of ``IRQ_STATUS`` or ``ERR`` and the cycle in which an event sets the bit
-     - the bit stays set
+   * - W1C write cycle of ``IRQ_STATUS`` or ``ERR`` and the cycle of the event of the bit (for
+       an error code, the cycle that records it)
+     - the event wins, so the bit is set afterwards
      - ``meet_err_clear_at_event`` (``ERR`` and ``IRQ_STATUS`` and a bad tag),
        ``out_off_fifteen_behind_stall`` (``IRQ_STATUS`` and ``FRAME_DONE`` or
        ``COMMIT_TAKEN``, the cycle is not placed)

@@ -144,6 +144,10 @@ Cases
        short line of one beat at the start of frame, a long last line and a
        missing ``tlast`` on a middle line
      - ``fault_*``
+   * - a last line of 16, 17 or 18 beats at W = 64 without ``tlast``, then
+       a blanking in which the frame is written and the block goes idle,
+       then clean frames (code 3 alone)
+     - ``idle_last_line_noeol_*``
    * - an early start of frame with a pending COMMIT that changes the
        exposure count and the height
      - ``early_commit*``
