@@ -1,7 +1,8 @@
 // Two-entry register slice
 
 module dpl_skid #(
-    parameter WIDTH = 66
+    parameter WIDTH           = 66,
+    parameter SKID_LOAD_EMPTY = 0
 ) (
     input  wire             aclk,
     input  wire             aresetn,
@@ -20,6 +21,11 @@ module dpl_skid #(
 
   wire             push = s_valid && s_ready;
   wire             main_free = m_ready || !main_valid_reg;
+
+  // With SKID_LOAD_EMPTY the skid data loads whenever its entry is empty and
+  // the main entry stalls, beat or not, so s_valid drives only the valid
+  // flags. A load without a beat leaves the entry empty, so it is never read.
+  wire             skid_load = !main_free && s_ready && (SKID_LOAD_EMPTY != 0 || s_valid);
 
   // Ready comes from a register, so no path runs from the output side to s_ready
   assign s_ready = !skid_valid_reg;
@@ -44,7 +50,7 @@ module dpl_skid #(
     if (main_free) begin
       main_data_reg <= skid_valid_reg ? skid_data_reg : s_data;
     end
-    if (!main_free && push) begin
+    if (skid_load) begin
       skid_data_reg <= s_data;
     end
   end
