@@ -57,8 +57,11 @@ module dpl_hdr_fe (
   wire             in_sof;
   wire             in_eol;
 
+  // Keep s_axis_video_tvalid off the skid data enables. The port's hold
+  // padding at the slow corner leaves its path little setup time.
   dpl_skid #(
-      .WIDTH(SLICE_W)
+      .WIDTH          (SLICE_W),
+      .SKID_LOAD_EMPTY(1)
   ) u_slice (
       .aclk   (aclk),
       .aresetn(aresetn),
