@@ -569,8 +569,8 @@ stay low until its response is taken.
    * - 0x04
      - ``VERSION``
      - RO
-     - 0x00010001
-     - 15:0 MINOR, 31:16 MAJOR (release 1.1)
+     - 0x00010002
+     - 15:0 MINOR, 31:16 MAJOR (release 1.2)
    * - 0x08
      - ``CTRL``
      - RW

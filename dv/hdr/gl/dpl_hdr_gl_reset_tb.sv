@@ -119,7 +119,7 @@ module dpl_hdr_gl_reset_tb;
   initial begin
     describe(0, "ID", 'h00, 32'h48445201);
     describe(1, "STATUS", 'h10, 32'h00000031);
-    describe(2, "VERSION", 'h04, 32'h00010001);
+    describe(2, "VERSION", 'h04, 32'h00010002);
     describe(3, "CTRL", 'h08, 32'h00000002);
     describe(4, "COMMIT", 'h0C, 32'h00000000);
     describe(5, "IRQ_STATUS", 'h14, 32'h00000000);
