@@ -166,20 +166,19 @@ its ports have the same clock, reset and half-cycle interface budgets. None
 of these files was changed for it, so the layouts of the other blocks are
 not affected.
 
-Synthesis gives 48,886 cells, which is past the 40,000 cells above which a
+Synthesis gives 48,869 cells, which is past the 40,000 cells above which a
 block may be laid out at a reduced size or unit by unit. The block is still
 laid out whole, with its 113 memory macros (99 single-port 128 × 64 macros
 in the motion unit's row buffers, 8 register-file 128 × 64 macros in the
 read unit and 6 register-file 64 × 64 macros in the write and output units),
-because the flow completes in 4 to 9 minutes on 4 cores. Release 1.0 met
-every criterion laid out whole, so no unit was laid out alone. The layout
-of release 1.1 misses setup at the slow corner by 16.4 ps at one input path
-and meets every other criterion.
+because the flow completes in 4 to 9 minutes on 4 cores. Release 1.2 meets
+every criterion laid out whole, so no unit was laid out alone.
 
-In release 1.0, hold repair adds about 31,800 buffers: 109 in the floorplan, 13,570 after
-the clock tree, where the flow's own cap stops it, 16,790 in the hook before
-global routing and 1,296 after global routing. The worst hold path at the
-fast corner runs from the output FIFO to a ``m_axis_video_tdata`` bit.
+Hold repair adds about 31,800 buffers: 98 in the floorplan, 14,233 after
+the clock tree, where the flow's own cap stops it, 16,197 in the hook before
+global routing and 1,302 after global routing. The worst hold path at the
+fast corner runs from a motion-unit register to a data pin of a row-buffer
+macro.
 
 The testbench learns of each start of frame that the front end handles from
 the cover module, which is left out of the netlist build with the other

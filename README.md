@@ -404,13 +404,17 @@ specification ([doc/hdr_interface.rst](doc/hdr_interface.rst)), register
 header ([sw/dpl_hdr_regs.h](sw/dpl_hdr_regs.h)), reference model and
 testbench. It shares the primitives and two modules with the
 color-polarization demosaic: the geometry checker (`rtl/dpl_geom_check.v`)
-and the AXI4-Lite port (`rtl/dpl_axil_port.v`). This is release 1.1 of the
-block, and `VERSION` reads 0x00010001. It differs from 1.0 in one fault
-mended: an error code reached `ERR`, `ERR_FIRST`, the interrupt bits and
-`irq` a cycle late, so a W1C write to `ERR` one cycle after the start of
-frame that records a bad tag left the bit set and `ERR_FIRST` took the new
-frame (`meet_err_clear_at_event`). A code now shows in the cycle after the
-cycle that records it, as the specification states.
+and the AXI4-Lite port (`rtl/dpl_axil_port.v`). This is release 1.2 of the
+block, and `VERSION` reads 0x00010002. Release 1.1 mended one fault of 1.0:
+an error code reached `ERR`, `ERR_FIRST`, the interrupt bits and `irq` a
+cycle late, so a W1C write to `ERR` one cycle after the start of frame that
+records a bad tag left the bit set and `ERR_FIRST` took the new frame
+(`meet_err_clear_at_event`). A code now shows in the cycle after the cycle
+that records it, as the specification states. Release 1.2 behaves as 1.1 at
+its ports. Its input slice loads the skid register whenever that entry is
+empty and the main entry stalls, so `s_axis_video_tvalid` drives only the
+two valid flags, and the layout meets setup at the slow corner on that
+input, which 1.1 missed.
 
 ```
  s_axis_video ──► dpl_hdr_fe ──► dpl_hdr_norm ──► dpl_hdr_motion ──► dpl_hdr_update ──┬──► dpl_hdr_out ──► m_axis_video
@@ -500,23 +504,22 @@ sizes (the known issues give the assumptions). The proofs take about 100 s.
 ### Synthesis and layout
 
 Synthesis for ASAP7 at the slow corner (`make hdr-synth`, 1,876 ps clock)
-gives 48,591 cells, 11,751 of them registers, and 44,337 µm², macros
-included. Its layout estimate meets the clock with 2 ps to spare, on a path
-in lane 1 of the update unit (`q_reg` to `low_reg`). Synthesis trades spare
-time for area once the clock is met, and release 1.0, with 42 ps on a
-motion-unit path, gives the same 42 ps when synthesized again, so the
-margin moves with the whole netlist and not with the mended unit.
+gives 48,869 cells, 11,751 of them registers, and 44,343 µm², macros
+included. Its layout estimate meets the clock with 6 ps to spare, on a path
+in lane 3 of the update unit (`q_reg` to `low_reg`). Synthesis trades spare
+time for area once the clock is met, so this margin moves with the whole
+netlist.
 
 | Unit | Cells | Area (µm²) |
 | --- | --- | --- |
-| `dpl_hdr_reg` | 6,684 | 858 |
-| `dpl_hdr_fe` | 1,597 | 213 |
-| `dpl_hdr_rd` | 4,266 | 2,847 |
-| `dpl_hdr_norm` | 7,746 | 1,024 |
-| `dpl_hdr_motion` | 10,688 | 35,571 |
-| `dpl_hdr_update` | 10,616 | 1,409 |
-| `dpl_hdr_wr` | 5,890 | 1,804 |
-| `dpl_hdr_out` | 1,017 | 607 |
+| `dpl_hdr_reg` | 6,715 | 859 |
+| `dpl_hdr_fe` | 1,653 | 214 |
+| `dpl_hdr_rd` | 4,260 | 2,847 |
+| `dpl_hdr_norm` | 7,722 | 1,024 |
+| `dpl_hdr_motion` | 10,692 | 35,573 |
+| `dpl_hdr_update` | 10,634 | 1,407 |
+| `dpl_hdr_wr` | 6,059 | 1,805 |
+| `dpl_hdr_out` | 1,049 | 609 |
 
 The motion unit's row buffers map to 99 single-port 128 × 64 macros, the
 read unit's FIFO to 8 register-file 128 × 64 macros, and the write and
@@ -526,27 +529,28 @@ output FIFOs to 6 register-file 64 × 64 macros (4 and 2).
 past 40,000 cells, because the flow completes in 4 to 9 minutes on 4 cores.
 It uses the same layout settings (`syn/pnr/config.mk`) and constraints
 (`syn/dpl_top.sdc`) as the other two blocks, at 1,876 ps. The table below
-is of release 1.0. The layout of release 1.1 misses setup at the slow
-corner by 16.4 ps at one input path (see the known issues).
+is of release 1.2, laid out in about 4.5 minutes.
 
 | Result | Target | Measured (`make hdr-pnr`) |
 | --- | --- | --- |
 | unrouted nets | 0 | 0 |
 | router DRC violations | 0 | 0 |
 | ports with separate minimum and maximum delays | all | 924 of 924 |
-| setup WNS / TNS, WC | ≥ 0 | +78.1 ps / 0 |
-| hold WNS / TNS, WC | ≥ 0 | +79.7 ps / 0 |
-| setup WNS / TNS, BC | ≥ 0 | +399.2 ps / 0 |
-| hold WNS / TNS, BC | ≥ 0 | +18.3 ps / 0 |
-| area, utilization | | 50,031 µm², 43.4 % |
+| setup WNS / TNS, WC | ≥ 0 | +73.6 ps / 0 |
+| hold WNS / TNS, WC | ≥ 0 | +91.6 ps / 0 |
+| setup WNS / TNS, BC | ≥ 0 | +446.4 ps / 0 |
+| hold WNS / TNS, BC | ≥ 0 | +31.2 ps / 0 |
+| area, utilization | | 50,116 µm², 43.5 % |
 
-The worst setup path at WC runs inside the normalization unit (lane 3,
-`y_reg` to `d_out_reg`), and the worst hold path at BC from the output FIFO
-to a `m_axis_video_tdata` bit. Hold repair adds about 31,800 buffers.
+The worst setup path at WC runs inside the normalization unit (lane 2,
+`fields_round_reg` to `d_out_reg`), and the worst hold path at BC from a
+motion-unit register to a data pin of a row-buffer macro. The input path
+from `s_axis_video_tvalid` to the slice's valid flag has 503 ps to spare at
+WC. Hold repair adds about 31,800 buffers.
 
-For release 1.1 the equivalence checker proves the synthesized netlist
-equal to the RTL (`make hdr-equiv`, 9 s, 113 macros compared at their
-pins; the routed netlist of 1.0 was proved alike). The synthesized netlist
+For release 1.2 the equivalence checker proves both the synthesized and the
+routed netlist equal to the RTL (`make hdr-equiv`, 37 s and 34 s, 113
+macros compared at their pins). The synthesized netlist
 leaves reset from unknown
 state with every control output known and reads every register's reset
 value, with `ID` read in the first cycle (`make hdr-gl-reset`, which also
@@ -612,10 +616,10 @@ hang in the specified range of operation.
   timed against a latency up to about 160 ps from its own tree. Hold at the
   fast corner has 21.9 ps to spare in the mono block and 6.1 ps in the
   color-polarization demosaic, with the outputs padded 60 ps more than the
-  other ends before global routing, and 18.3 ps in the HDR block's release
-  1.0 layout, which had no such padding. Hold repair adds about 142,700
+  other ends before global routing, and 31.2 ps in the HDR block, which
+  takes the same padding. Hold repair adds about 142,700
   buffers to the mono block, about 27,900 to the color-polarization
-  demosaic and about 31,800 to the HDR block's release 1.0, most of them at
+  demosaic and about 31,800 to the HDR block, most of them at
   macro data pins and ports. Setup at the slow corner has 2.9 ps to spare
   in the mono block, on the input path from `s_axil_wvalid`, whose hold
   padding at the slow corner lengthens it. `aresetn` reaches the port
@@ -667,17 +671,6 @@ hang in the specified range of operation.
 - Color-polarization demosaic: Verilator counts 311 line and 248 branch
   points in the block, one per block of statements, so its 100 % is a
   coarse measure. The unit testbenches are not merged into the figures.
-- HDR merge and temporal denoiser: the layout of release 1.1 (`make
-  hdr-pnr`, 48,591 cells in synthesis, whose estimate meets the clock with
-  2 ps to spare) misses setup at the slow corner by 16.4 ps at one end,
-  from `s_axis_video_tvalid` into the input slice's skid register, and
-  meets every other check (hold +7.8 ps at BC). That input path carries
-  about 700 ps of hold buffers at the slow corner, which the one port clock
-  latency for both corners forces on the inputs. Without the extra output
-  padding before global routing the same netlist missed setup at WC by
-  25.7 ps and hold at BC by 16.7 ps. The layout figures in the block's section are of
-  release 1.0, and the routed netlist of 1.1 has not been proved equal to
-  the RTL.
 - The two companion blocks share the geometry checker and the AXI4-Lite
   port (`rtl/dpl_geom_check.v`, `rtl/dpl_axil_port.v`), but these and the
   demosaic's line buffer still repeat the mono block's logic, and the
