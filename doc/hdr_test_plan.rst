@@ -63,7 +63,11 @@ Every case makes these checks, each against the model:
 The model learns the cycle in which the front end handles a start of frame
 from the cover module (``dpl_hdr_cover_sof_take``), because the
 specification counts "Requests that meet" from that cycle. The harness
-holds a start-of-frame beat and the beats behind it until then. In the two
+holds a start-of-frame beat and the beats behind it until then. The cover
+module also reports the cycle in which the front end first sees each start
+of frame (``dpl_hdr_cover_sof_seen``), its first cycle at the head of the
+input slice or the cycle after a short line's pad, and the model records
+codes 3 and 4 there. In the two
 ``CTRL.ENABLE`` sweeps it also learns the cycle in which a disabled front end
 drops a start-of-frame beat from the head of its input slice
 (``dpl_hdr_cover_sof_drop``), and it holds a beat that arrives while the
@@ -141,8 +145,9 @@ Cases
        values that clamp
      - ``size_*``
    * - each of the six geometry faults, followed by clean frames, also a
-       short line of one beat at the start of frame, a long last line and a
-       missing ``tlast`` on a middle line
+       short line of one beat at the start of frame, a long last line, a
+       missing ``tlast`` on a middle line, and a frame of one beat whose
+       start of frame waits at the frame barrier with the next one behind it
      - ``fault_*``
    * - a last line of 16, 17 or 18 beats at W = 64 without ``tlast``, then
        a blanking in which the frame is written and the block goes idle,

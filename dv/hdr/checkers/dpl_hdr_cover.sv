@@ -44,11 +44,12 @@ module dpl_hdr_cover (
     // The front end handles a start of frame in this cycle
     input logic fe_sof_take,
 
-    // Head of the front end's input slice and its removal, admitted or dropped
+    // Head of the front end's input slice, its removal, admitted or dropped, and a short line's pad
     input logic fe_in_valid,
     input logic fe_in_sof,
     input logic fe_in_ready,
     input logic fe_state_take,
+    input logic fe_line_pad,
 
     // Frame tags and restart causes, as the front-end checker derives them
     input logic       expo_counted,
@@ -91,11 +92,22 @@ module dpl_hdr_cover (
   localparam logic [7:0] COMMIT_ADDR = 8'h0C;
   localparam OUTSTANDING_W = 6;
 
-  // Tell the harness the cycle of every start of frame handled, and of every one dropped at the head
-  // of the slice, which only a disabled front end does
+  // Note a start of frame that waited at the head of the slice, outside a short line's pad
+  logic sof_waited;
+  always_ff @(posedge aclk) begin
+    if (!aresetn) sof_waited <= 1'b0;
+    else sof_waited <= fe_in_valid && fe_in_sof && !fe_in_ready && !fe_line_pad;
+  end
+
+  // Tell the harness the cycle in which the front end first sees each start of frame, which records
+  // codes 3 and 4, the cycle of every one handled, and of every one dropped at the head of the slice,
+  // which only a disabled front end does. The front end reads no input while it pads a short line, so
+  // a start of frame that reaches the head then is first seen after the pad.
   import "DPI-C" function void dpl_hdr_cover_sof_take();
   import "DPI-C" function void dpl_hdr_cover_sof_drop();
+  import "DPI-C" function void dpl_hdr_cover_sof_seen();
   always @(posedge aclk) begin
+    if (aresetn && fe_in_valid && fe_in_sof && !fe_line_pad && !sof_waited) dpl_hdr_cover_sof_seen();
     if (aresetn && fe_sof_take) dpl_hdr_cover_sof_take();
     if (aresetn && fe_in_valid && fe_in_sof && fe_in_ready && !fe_state_take)
       dpl_hdr_cover_sof_drop();
@@ -501,6 +513,7 @@ bind dpl_hdr_top dpl_hdr_cover u_hdr_cover (
     .fe_in_sof          (u_fe.u_fe_checker.in_sof),
     .fe_in_ready        (u_fe.u_fe_checker.in_ready),
     .fe_state_take      (u_fe.u_fe_checker.state_take),
+    .fe_line_pad        (u_fe.u_fe_checker.line_pad),
     .expo_counted       (u_fe.u_fe_checker.nxt_expo_counted),
     .expo_count         (u_fe.u_fe_checker.nxt_expo_count),
     .expo_count_acting  (u_fe.u_fe_checker.count),

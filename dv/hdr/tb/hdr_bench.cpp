@@ -51,6 +51,10 @@ uint32_t filler_tag(const CpdInBeat& beat) { return static_cast<uint32_t>(beat.d
 
 }  // namespace
 
+void dpl_hdr_cover_sof_seen() {
+  if (g_bench) g_bench->sof_seen();
+}
+
 void dpl_hdr_cover_sof_take() {
   if (g_bench) g_bench->sof_taken();
 }
@@ -216,6 +220,8 @@ void HdrBench::report_scope() {
 }
 
 // Clock
+
+void HdrBench::sof_seen() { ++seen_now_; }
 
 void HdrBench::sof_taken() { ++takes_now_; }
 
@@ -388,6 +394,7 @@ void HdrBench::tick() {
   if (reset_n_) {
     after_edge(in_fire, in_beat, tag, out_fire, seen, master);
   } else {
+    seen_now_ = 0;
     takes_now_ = 0;
     drops_now_ = 0;
   }
@@ -444,6 +451,11 @@ void HdrBench::after_edge(bool in_fire, const CpdInBeat& in_beat, uint32_t in_ta
 
   // Feed the model in its order, which is the ERR clear, the front end, memory, then the other writes
   if (write_now && taken.awaddr == DPL_HDR_ERR) model_.clear_err(taken.wdata & strobe_mask(taken.wstrb));
+  if (seen_now_ > 0) {
+    if (seen_now_ > 1) fail("the front end first saw %u starts of frame in one cycle", seen_now_);
+    seen_now_ = 0;
+    first_seen();
+  }
   if (takes_now_ > 0) {
     if (takes_now_ > 1) fail("the front end handled %u starts of frame in one cycle", takes_now_);
     if (!enabled_) fail("the front end handled a start of frame while CTRL.ENABLE is 0");
@@ -512,12 +524,21 @@ void HdrBench::on_input(const TakenBeat& taken) {
     return;
   }
   if (taken.beat.sof && (enabled_ || track_drops_)) {
-    // An early start of frame, or one after a long last line, records its codes when it arrives
-    if (enabled_) model_.sof_seen();
     deferred_.push_back(taken);
     return;
   }
   feed(taken);
+}
+
+void HdrBench::first_seen() {
+  // An early start of frame, or one after a long line, records its codes when the front end first sees it
+  if (!enabled_) return;
+  if (deferred_.empty() || !deferred_.front().beat.sof || deferred_.front().seen) {
+    fail("the front end saw a start of frame that the harness has not sent (%zu beats held)", deferred_.size());
+    return;
+  }
+  deferred_.front().seen = true;
+  model_.sof_seen();
 }
 
 void HdrBench::release_deferred() {
@@ -1027,6 +1048,7 @@ void HdrBench::reset_block(uint32_t cycles) {
   ready_write_ = PendingWrite();
   write_ready_ = false;
   deferred_.clear();
+  seen_now_ = 0;
   takes_now_ = 0;
   drops_now_ = 0;
   want_.clear();

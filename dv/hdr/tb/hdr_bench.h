@@ -34,8 +34,9 @@ class HdrBench {
   // Run the whole test; returns the process exit code
   int run();
 
-  // Called by the cover module in the cycle in which the front end handles a start of frame, and in
-  // the cycle in which it drops one from the head of its input slice
+  // Called by the cover module in the cycle in which the front end first sees a start of frame, in the
+  // cycle in which it handles one, and in the cycle in which it drops one from the head of its input slice
+  void sof_seen();
   void sof_taken();
   void sof_dropped();
 
@@ -78,6 +79,7 @@ class HdrBench {
     CpdInBeat beat;
     uint32_t tag = 0;
     uint64_t cycle = 0;
+    bool seen = false;
   };
 
   struct SeenBeat {
@@ -131,6 +133,7 @@ class HdrBench {
                   const AxiMasterPins& master);
   void apply_register_write(const PendingWrite& write);
   void on_input(const TakenBeat& taken);
+  void first_seen();
   void feed(const TakenBeat& taken);
   void release_deferred();
   void drop_deferred();
@@ -242,6 +245,7 @@ class HdrBench {
   HdrSet source_set_;
 
   // Start-of-frame handling seen through the cover module
+  uint32_t seen_now_ = 0;
   uint32_t takes_now_ = 0;
   uint64_t takes_total_ = 0;
   uint64_t last_take_cycle_ = 0;
