@@ -205,9 +205,11 @@ write without commit, a reset or a disable). Each configuration is kept
 short by an estimate of its cycles. The run prints every failing command
 line, and it fails on any failure or refusal.
 
-The harness refuses a contradictory command line (for example an error
-response aimed at a frame that is never sent) with exit code 3, and it
-prints the checks that the options leave out. Both runners report a
+The harness refuses a contradictory command line with exit code 3, for
+example an error response aimed at a frame that is never sent, or a
+disable, shadow write or last-line commit that waits for a line of frame 0
+after the line where a missing ``tlast`` or an early start of frame ends
+it. It prints the checks that the options leave out. Both runners report a
 refusal as such, never as a pass. ``make test`` includes
 ``random-short``, a fixed draw of 48 short configurations from seed 7.
 

@@ -134,6 +134,25 @@ std::string contradiction(const Options& options, const std::vector<std::string>
       options.fault_line != static_cast<int>(options.height) - 1)
     return "--fault-last with --fault noeol needs --fault-line on the last line, because the source ends the frame "
            "there and nothing would complete it";
+
+  // Refuse a mid-frame event that waits for a line after the one where the source ends a faulty frame
+  const bool cut = options.fault == Fault::no_eol || options.fault == Fault::early_sof;
+  const uint32_t cut_frame = options.fault_last ? options.frames - 1 : 0;
+  const uint32_t cut_line = options.fault_line >= 0 ? static_cast<uint32_t>(options.fault_line) : options.height / 2;
+  const std::string cut_text =
+      std::string("which --fault ") + fault_name(options.fault) + " ends at line " + std::to_string(cut_line);
+  const std::string middle = std::to_string(options.height / 2);
+  if (cut && cut_frame == 0 && cut_line < options.height / 2) {
+    if (options.disable_mid)
+      return "--disable-mid clears CTRL.ENABLE in line " + middle + " or later of frame 0, " + cut_text +
+             "; give --fault-line " + middle + " or later";
+    if (options.write_no_commit)
+      return "--write-no-commit writes the shadow registers in line " + middle + " of frame 0, " + cut_text +
+             "; give --fault-line " + middle + " or later";
+  }
+  if (cut && options.commit_last_line && options.frames == 2 && cut_frame == 0 && cut_line + 1 < options.height)
+    return "--commit-last-line commits in the last line of frame 0 when 2 frames run, " + cut_text +
+           "; give --frames 3 or more, or --fault-line " + std::to_string(options.height - 1);
   if (options.defects == 0 && (has("--defect-list") || has("--defect-count") || has("--dpc") || has("--dpc-thresh")))
     return "--defect-list, --defect-count, --dpc and --dpc-thresh are programmed only with --defects";
   if (options.expect_latency_lines >= 0.0 &&
