@@ -117,7 +117,8 @@ std::string contradiction(const CpdOptions& options) {
     const uint32_t count = static_cast<uint32_t>(options.fault_beats);
     if ((options.fault == CpdFault::short_line && (count == 0 || count >= beats)) ||
         (options.fault == CpdFault::early_sof && count >= beats) ||
-        ((options.fault == CpdFault::long_line || options.fault == CpdFault::no_eol) && count <= beats))
+        (options.fault == CpdFault::long_line && count <= beats) ||
+        (options.fault == CpdFault::no_eol && count < beats))
       return "--fault-beats " + std::to_string(count) + " does not make a " + cpd_fault_name(options.fault) +
              " line of " + std::to_string(beats) + " beats";
   }
