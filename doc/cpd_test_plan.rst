@@ -37,8 +37,12 @@ Cases
      - ``gain_*``, ``saturated_*``, ``bits_reserved``
    * - random input gaps, long output stalls and slow output
      - ``pace_random_gaps``, ``out_*``
-   * - each of the six geometry faults, followed by clean frames
+   * - each of the six geometry faults, followed by clean frames, also a
+       middle line of exactly W/4 beats without ``tlast`` (codes 3 and 4)
      - ``fault_*``
+   * - a last line of exactly W/4 beats without ``tlast``, then a blanking
+       in which the block goes idle, then clean frames (code 3 alone)
+     - ``idle_last_line_noeol_16``
    * - an early start of frame with a pending COMMIT that changes H and the mode
      - ``early_commit``, ``early_commit_super``
    * - COMMIT during the last line changing gain, map and mode under slow output
