@@ -655,8 +655,10 @@ hang in the specified range of operation.
   million cycles, about 13 minutes in the simulator, beyond the suite's
   300 s a case.
 - Color-polarization demosaic: the testbench refuses more than one mid-run
-  event, a fault together with an early commit, and the latency target with
-  any event or fault. H = 8,192 runs at W = 64 only, and the largest frame
+  event, and a geometry fault counts as one, so no case runs a fault with a
+  disable, an enable or a commit around it. It also refuses a fault
+  together with an early commit, and the latency target with any event or
+  fault. H = 8,192 runs at W = 64 only, and the largest frame
   (5,376 × 8,192) is not simulated.
 - Color-polarization demosaic: `make formal-cpd` checks the order and
   content of the output FIFO's beats and FRAME_DONE after the frame is in
@@ -705,6 +707,16 @@ hang in the specified range of operation.
   first-access sequence and option parsing) in `dv/hdr/tb/` instead of
   sharing them. It shares the stream driver with its six faults and the
   random source.
+- HDR merge and temporal denoiser: the testbench refuses a geometry fault
+  together with a mid-run event other than `--early-commit`. Like the
+  color-polarization demosaic's, it has no option that ends the input on a
+  faulty last line, so that input is reached only through a long vertical
+  blanking (`idle_last_line_noeol_*`). The random draw gives a fault on the
+  last line followed by a blanking in which the block goes idle in about
+  one draw of 400, and the fixed draw of `make hdr-test` contains none. The
+  netlist test has no cover module, so its model records codes 3 and 4
+  when a start of frame is handled instead of when it is first seen, which
+  its one clean case never meets.
 - HDR merge and temporal denoiser: at W = 64 the steady frames of
   `latency_narrow` accept 96.8 % of valid cycles with 600 cycles of
   vertical blanking. No target applies at that width.
