@@ -15,6 +15,7 @@ module dpl_reg_checker (
     input logic [ 1:0] s_axil_bresp,
     input logic        s_axil_arvalid,
     input logic        s_axil_arready,
+    input logic [`DPL_AXIL_ADDR_W-1:0] s_axil_araddr,
     input logic        s_axil_rvalid,
     input logic        s_axil_rready,
     input logic [31:0] s_axil_rdata,
@@ -36,8 +37,10 @@ module dpl_reg_checker (
     input logic                    pending,
     input logic [             3:0] irq_status,
     input logic [             3:0] irq_enable,
+    input logic [             3:0] irq_set,
     input logic [             5:0] fe_err,
     input logic                    dma_err,
+    input logic [`DPL_FRAME_W-1:0] dma_err_frame,
     input logic                    wr_reject,
     input logic [             9:0] err_bits,
     input logic [  `DPL_ERR_W-1:0] err_first_code,
@@ -206,6 +209,7 @@ module dpl_reg_checker (
   wire err_empty_after = (err_bits & ~err_clear) == '0;
   wire other_err = dma_err || wr_reject;
   wire [`DPL_ERR_W-1:0] other_code = dma_err ? `DPL_ERR_DMA_RESP : `DPL_ERR_TABLE_BUSY;
+  wire [`DPL_FRAME_W-1:0] other_frame = dma_err ? dma_err_frame : frame_number;
 
   function automatic logic [`DPL_ERR_W-1:0] lowest_code(logic [5:0] codes);
     for (int code = 1; code <= 6; code++) begin
@@ -249,15 +253,98 @@ module dpl_reg_checker (
       err_first_code == lowest_code(fe_err) && err_first_frame == frame_number)
   else $error("%m: first geometry code not recorded");
 
+  // A response error names the aborted frame, and a dropped table write the
+  // frame accepted last
   assert_first_other :
   assert property (err_empty_after && other_err ##1 fe_err == '0 |->
-      err_first_code == $past(other_code))
+      err_first_code == $past(other_code) && err_first_frame == $past(other_frame))
   else $error("%m: first response or table error not recorded");
 
   assert_first_kept :
   assert property (!(err_empty_after && other_err) ##1 !($past(err_empty_after) && fe_err != '0)
       |-> $stable({err_first_code, err_first_frame}))
   else $error("%m: first error replaced");
+
+  // A response error and a dropped table write show in ERR from the cycle
+  // after their record, and a clear in the recording cycle leaves them set
+  wire [9:8] other_event = {wr_reject, dma_err};
+
+  for (genvar code = 8; code <= 9; code++) begin : g_other
+    assert_other_set :
+    assert property (other_event[code] |=> err_bits[code])
+    else $error("%m: ERR bit %0d not set by its event", code);
+
+    assert_other_kept :
+    assert property (err_bits[code] && !err_clear[code] |=> err_bits[code])
+    else $error("%m: ERR bit %0d lost", code);
+
+    assert_other_cleared :
+    assert property ((err_clear[code] || !err_bits[code]) && !other_event[code] |=> !err_bits[code])
+    else $error("%m: ERR bit %0d set without its event", code);
+  end
+
+  // Interrupt bits other than GEOM_ERR set at the edge after their event.
+  // FRAME_DONE takes the block's own done event, because the completion
+  // tracker joins the DMA and statistics sides out of the checker's view.
+  wire [3:0] irq_clear = (wr_en && (32'(wr_addr) == `DPL_REG_IRQ_STATUS) && wr_strb[0]) ?
+      wr_data[3:0] : 4'b0000;
+  wire [3:0] irq_event = {fe_sof_accept && pending, dma_err, 1'b0, irq_set[0]};
+
+  for (genvar bit_index = 0; bit_index < 4; bit_index++) begin : g_irq
+    if (bit_index != `DPL_REG_IRQ_GEOM_ERR_BIT) begin : g_event
+      assert_irq_set :
+      assert property (irq_event[bit_index] |=> irq_status[bit_index])
+      else $error("%m: interrupt bit %0d not set by its event", bit_index);
+
+      assert_irq_kept :
+      assert property (irq_status[bit_index] && !irq_clear[bit_index] |=> irq_status[bit_index])
+      else $error("%m: interrupt bit %0d lost", bit_index);
+
+      assert_irq_cleared :
+      assert property ((irq_clear[bit_index] || !irq_status[bit_index]) && !irq_event[bit_index]
+          |=> !irq_status[bit_index])
+      else $error("%m: interrupt bit %0d set without its event", bit_index);
+    end
+  end
+
+  // Status reads return the values of their sampling cycle
+  logic fetch;
+  logic [`DPL_AXIL_ADDR_W-1:0] read_address;
+  logic status_read;
+  logic [31:0] status_expected;
+
+  always_ff @(posedge aclk) begin
+    if (!aresetn) begin
+      fetch <= 1'b0;
+    end else begin
+      fetch <= s_axil_arvalid && s_axil_arready;
+    end
+  end
+
+  always_ff @(posedge aclk) begin
+    if (s_axil_arvalid && s_axil_arready) begin
+      read_address <= s_axil_araddr;
+    end
+    if (fetch) begin
+      status_read <= 32'(read_address) == `DPL_REG_IRQ_STATUS ||
+          32'(read_address) == `DPL_REG_ERR || 32'(read_address) == `DPL_REG_ERR_FIRST;
+      case (32'(read_address))
+        `DPL_REG_IRQ_STATUS: status_expected <= 32'(irq_status);
+        `DPL_REG_ERR: status_expected <= 32'(err_bits);
+        default: status_expected <= {err_first_frame, 12'd0, err_first_code};
+      endcase
+    end
+  end
+
+  assert_read_status :
+  assert property (s_axil_rvalid && status_read |-> s_axil_rdata == status_expected)
+  else
+    $error(
+        "%m: status register at 0x%05x read 0x%08x, not 0x%08x",
+        read_address,
+        s_axil_rdata,
+        status_expected
+    );
 
   // Follow the frames in the pipeline and the banks each one took
   logic [1:0] frames;
@@ -426,6 +513,7 @@ bind dpl_reg dpl_reg_checker u_reg_checker (
     .s_axil_bresp(s_axil_bresp),
     .s_axil_arvalid(s_axil_arvalid),
     .s_axil_arready(s_axil_arready),
+    .s_axil_araddr(s_axil_araddr),
     .s_axil_rvalid(s_axil_rvalid),
     .s_axil_rready(s_axil_rready),
     .s_axil_rdata(s_axil_rdata),
@@ -443,8 +531,10 @@ bind dpl_reg dpl_reg_checker u_reg_checker (
     .pending(pending),
     .irq_status(irq_status_now),
     .irq_enable(irq_enable_reg),
+    .irq_set(irq_set),
     .fe_err(fe_err),
     .dma_err(dma_err),
+    .dma_err_frame(dma_err_frame),
     .wr_reject(wr_reject),
     .err_bits({err_table_reg, err_dma_reg, 1'b0, err_geom_now, 1'b0}),
     .err_first_code(err_first_code_now),
