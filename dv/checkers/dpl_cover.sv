@@ -69,6 +69,7 @@ module dpl_cover (
     input wire                               reg_wr_en,
     input wire [               31:0]         reg_wr_offset,
     input wire [               31:0]         reg_wr_data,
+    input wire [                3:0]         reg_wr_strb,
     input wire                               reg_wr_reject,
     input wire                               reg_pending,
     input wire [                3:0]         reg_irq_set,
@@ -172,11 +173,15 @@ module dpl_cover (
   end
 
   // Register writes in their own cycle, against a start of frame
-  wire commit_acts = reg_wr_en && reg_wr_offset == `DPL_REG_COMMIT && reg_wr_data[`DPL_REG_COMMIT_GO_BIT];
+  // Keep only the bytes whose strobe is set, because a write leaves the others unchanged.
+  wire [31:0] reg_wr_kept = reg_wr_data & {{8{reg_wr_strb[3]}}, {8{reg_wr_strb[2]}}, {8{reg_wr_strb[1]}},
+                                           {8{reg_wr_strb[0]}}};
+  wire low_write = reg_wr_en && reg_wr_strb[0];
+  wire commit_acts = low_write && reg_wr_offset == `DPL_REG_COMMIT && reg_wr_data[`DPL_REG_COMMIT_GO_BIT];
   wire bank_write = reg_wr_en && (reg_wr_offset == `DPL_REG_CAL || reg_wr_offset == `DPL_REG_DPC
                                   || reg_wr_offset == `DPL_REG_MAP);
-  wire disable_write = reg_wr_en && reg_wr_offset == `DPL_REG_CTRL && !reg_wr_data[`DPL_REG_CTRL_ENABLE_BIT];
-  wire [3:0] irq_clear = (reg_wr_en && reg_wr_offset == `DPL_REG_IRQ_STATUS) ? reg_wr_data[3:0] : 4'b0000;
+  wire disable_write = low_write && reg_wr_offset == `DPL_REG_CTRL && !reg_wr_data[`DPL_REG_CTRL_ENABLE_BIT];
+  wire [3:0] irq_clear = (reg_wr_en && reg_wr_offset == `DPL_REG_IRQ_STATUS) ? reg_wr_kept[3:0] : 4'b0000;
 
   // A read samples its register in the cycle after its address transfer
   logic read_sample;
@@ -288,33 +293,40 @@ module dpl_cover (
 
   // Requests against the last frame on a bank leaving the pipeline
   // A frame leaves in the cycle the statistics unit retires it, and its bank is free from the next cycle.
+  // Count a STATUS read at a leave only if a busy bit falls in the next cycle, so that the leaving frame was the
+  // last on its bank.
   wire table_decided = reg_write_held && !fe_sof_accept;
   logic leave_decided;
   logic [2:0] leave_request;
+  logic leave_read;
+  logic [2:0] leave_busy;
   always_ff @(posedge aclk) begin
     if (!aresetn) begin
       leave_decided <= 1'b0;
       leave_request <= 3'b000;
+      leave_read <= 1'b0;
+      leave_busy <= 3'b000;
     end else begin
       leave_decided <= table_decided && sts_frame_done && |(reg_table_request & reg_table_busy);
       leave_request <= reg_table_request;
+      leave_read <= read_sample && read_address == `DPL_REG_STATUS && sts_frame_done && |reg_table_busy;
+      leave_busy <= reg_table_busy;
     end
   end
   c_table_write_at_leave : cover property (leave_decided && !(|(leave_request & reg_table_busy)));
-  c_status_read_at_leave : cover property (read_sample && read_address == `DPL_REG_STATUS && sts_frame_done
-                                           && |reg_table_busy);
+  c_status_read_at_leave : cover property (leave_read && |(leave_busy & ~reg_table_busy));
 
   // W1C writes in the cycle of the event that sets their bit
   // A geometry code arrives one cycle after the beat that records it, so its
   // write is the one of the cycle before.
   wire err_write = reg_wr_en && reg_wr_offset == `DPL_REG_ERR;
   wire overrun_write = reg_wr_en && reg_wr_offset == `DPL_REG_STATUS
-                       && reg_wr_data[`DPL_REG_STATUS_STS_OVERRUN_BIT];
+                       && reg_wr_kept[`DPL_REG_STATUS_STS_OVERRUN_BIT];
   wire [9:0] err_bits = {reg_err_table, reg_err_dma, 1'b0, reg_err_geom, 1'b0};
-  wire err_last_clear = err_write && err_bits != '0 && (err_bits & ~reg_wr_data[9:0]) == '0;
-  wire [6:1] geom_clear = err_write ? reg_wr_data[6:1] : 6'd0;
+  wire err_last_clear = err_write && err_bits != '0 && (err_bits & ~reg_wr_kept[9:0]) == '0;
+  wire [6:1] geom_clear = err_write ? reg_wr_kept[6:1] : 6'd0;
   c_err_clear_at_geom_code : cover property (|($past(geom_clear) & fe_err));
-  c_err_clear_at_dma_resp : cover property (err_write && reg_wr_data[`DPL_REG_ERR_DMA_RESP_BIT] && dma_err);
+  c_err_clear_at_dma_resp : cover property (err_write && reg_wr_kept[`DPL_REG_ERR_DMA_RESP_BIT] && dma_err);
   c_irq_clear_at_frame_done : cover property (irq_clear[`DPL_REG_IRQ_FRAME_DONE_BIT]
                                               && reg_irq_set[`DPL_REG_IRQ_FRAME_DONE_BIT]);
   c_irq_clear_at_geom_err : cover property ($past(irq_clear[`DPL_REG_IRQ_GEOM_ERR_BIT]) && |fe_err);
@@ -330,6 +342,7 @@ bind dpl_top dpl_cover u_cover (
     .reg_wr_en        (u_reg.wr_en),
     .reg_wr_offset    (u_reg.wr_offset),
     .reg_wr_data      (u_reg.wr_data),
+    .reg_wr_strb      (u_reg.wr_strb),
     .reg_wr_reject    (u_reg.wr_reject),
     .reg_pending      (u_reg.pending),
     .reg_irq_set      (u_reg.irq_set),
