@@ -51,10 +51,12 @@ module dpl_cpd_reg_checker (
     input logic [ 2:0] irq_enable,
     input logic [ 6:1] err,
     input logic [ 3:0] err_first_code,
+    input logic [15:0] err_first_frame,
     input logic [15:0] frame_count,
     input logic [15:0] frames_done
 );
 
+  localparam AW = `DPL_CPD_AXIL_ADDR_W;
   localparam ERR_W = `DPL_CPD_ERR_W;
   localparam IRQ_W = 3;
   localparam ACTIVE_W = `DPL_CPD_X_W + `DPL_CPD_Y_W + 2 + 1 + `DPL_CPD_MAP_W +
@@ -96,15 +98,61 @@ module dpl_cpd_reg_checker (
     act_width, act_height, act_bits, act_mode, act_map, act_black, act_gain
   };
 
-  // Track the open transfers
+  // Lowest code reported in a cycle
+  function automatic logic [3:0] lowest_code(input logic [ERR_W-1:0] codes);
+    for (int code = 1; code <= ERR_W; code++) begin
+      if (codes[code-1]) return 4'(code);
+    end
+    return 4'd0;
+  endfunction
+
+  // Remember a start of frame handled in the previous cycle
+  logic sof_take_last;
+
+  always_ff @(posedge aclk) begin
+    if (!aresetn) begin
+      sof_take_last <= 1'b0;
+    end else begin
+      sof_take_last <= fe_sof_take;
+    end
+  end
+
+  // Status as a read sampling this cycle sees it. A code reported now was
+  // recorded in the previous cycle, so it is already part of ERR and a clear
+  // acting now does not remove it. ERR_FIRST takes the lowest code reported
+  // while ERR is empty after the previous cycle's clears. Codes 3 and 4 with a
+  // start of frame handled in their recording cycle name the frame it cut
+  // short, which the count has already passed.
+  wire [ERR_W-1:0] err_left = err & ~err_clear_late;
+  wire [ERR_W-1:0] err_seen = err_left | fe_err;
+  wire first_take = fe_err != '0 && err_left == '0;
+  wire [3:0] first_code_expected = lowest_code(fe_err);
+  wire cut_short = sof_take_last && (first_code_expected == 4'd3 || first_code_expected == 4'd4);
+  wire [15:0] first_frame_expected = frame_count - 16'd1 - 16'(cut_short);
+  wire [3:0] first_code_seen = first_take ? first_code_expected : err_first_code;
+  wire [15:0] first_frame_seen = first_take ? first_frame_expected : err_first_frame;
+
+  // Track the open transfers and the value each status read must return
   logic aw_open;
   logic w_open;
   logic read_open;
-  logic [`DPL_CPD_AXIL_ADDR_W-1:0] read_address;
+  logic fetch;
+  logic [AW-1:0] read_address;
+  logic status_read;
+  logic [31:0] status_expected;
 
   always_ff @(posedge aclk) begin
     if (ar_fire) begin
       read_address <= s_axil_araddr;
+    end
+    if (fetch) begin
+      status_read <= read_address == `DPL_CPD_REG_IRQ_STATUS ||
+          read_address == `DPL_CPD_REG_ERR || read_address == `DPL_CPD_REG_ERR_FIRST;
+      case (read_address)
+        `DPL_CPD_REG_IRQ_STATUS: status_expected <= 32'(irq_status_seen);
+        `DPL_CPD_REG_ERR: status_expected <= 32'({err_seen, 1'b0});
+        default: status_expected <= {first_frame_seen, 12'd0, first_code_seen};
+      endcase
     end
   end
 
@@ -113,6 +161,7 @@ module dpl_cpd_reg_checker (
       aw_open   <= 1'b0;
       w_open    <= 1'b0;
       read_open <= 1'b0;
+      fetch     <= 1'b0;
     end else begin
       if (aw_fire) begin
         aw_open <= 1'b1;
@@ -129,16 +178,9 @@ module dpl_cpd_reg_checker (
       end else if (r_fire) begin
         read_open <= 1'b0;
       end
+      fetch <= ar_fire;
     end
   end
-
-  // Lowest code reported in a cycle
-  function automatic logic [3:0] lowest_code(input logic [ERR_W-1:0] codes);
-    for (int code = 1; code <= ERR_W; code++) begin
-      if (codes[code-1]) return 4'(code);
-    end
-    return 4'd0;
-  endfunction
 
   // Quiet ports through reset; the registered outputs drop from the first edge in reset
   logic in_reset_reg;
@@ -194,10 +236,21 @@ module dpl_cpd_reg_checker (
   assert property (s_axil_rvalid |-> read_open)
   else $error("%m: read data without a request");
 
+  // Read data
   a_read_id :
   assert property (s_axil_rvalid && read_address == `DPL_CPD_REG_ID |->
       s_axil_rdata == `DPL_CPD_REG_ID_VALUE)
   else $error("%m: ID read wrong");
+
+  a_read_status :
+  assert property (s_axil_rvalid && status_read |-> s_axil_rdata == status_expected)
+  else
+    $error(
+        "%m: status register at 0x%02x read 0x%08x, not 0x%08x",
+        read_address,
+        s_axil_rdata,
+        status_expected
+    );
 
   // Commit and the active set
   a_commit_kept :
@@ -269,14 +322,17 @@ module dpl_cpd_reg_checker (
     else $error("%m: error code %0d set without event", code);
   end
 
+  // Keep each cycle's first error for the next
+  logic [19:0] first_last;
+
+  always_ff @(posedge aclk) first_last <= {first_frame_expected, first_code_expected};
+
   a_err_first :
-  assert property (fe_err != '0 && (err & ~err_clear_late) == '0 |=> err_first_code == lowest_code(
-      $past(fe_err)
-  ))
+  assert property (first_take |=> {err_first_frame, err_first_code} == first_last)
   else $error("%m: first error not recorded");
 
   a_err_first_kept :
-  assert property ((err & ~err_clear_late) != '0 |=> $stable(err_first_code))
+  assert property (!first_take |=> $stable({err_first_code, err_first_frame}))
   else $error("%m: first error replaced");
 
   a_irq_level :
@@ -286,45 +342,46 @@ module dpl_cpd_reg_checker (
 endmodule
 
 bind dpl_cpd_reg dpl_cpd_reg_checker u_reg_checker (
-    .aclk          (aclk),
-    .aresetn       (aresetn),
-    .s_axil_awvalid(s_axil_awvalid),
-    .s_axil_awready(s_axil_awready),
-    .s_axil_wvalid (s_axil_wvalid),
-    .s_axil_wready (s_axil_wready),
-    .s_axil_bvalid (s_axil_bvalid),
-    .s_axil_bready (s_axil_bready),
-    .s_axil_bresp  (s_axil_bresp),
-    .s_axil_arvalid(s_axil_arvalid),
-    .s_axil_arready(s_axil_arready),
-    .s_axil_araddr (s_axil_araddr),
-    .s_axil_rvalid (s_axil_rvalid),
-    .s_axil_rready (s_axil_rready),
-    .s_axil_rdata  (s_axil_rdata),
-    .s_axil_rresp  (s_axil_rresp),
-    .irq           (irq),
-    .wr_en         (wr_en),
-    .wr_addr       (wr_addr),
-    .wr_data       (wr_data),
-    .wr_strb       (wr_strb),
-    .cfg_enable    (cfg_enable),
-    .fe_sof_take   (fe_sof_take),
-    .fe_err        (fe_err),
-    .frame_done    (frame_done),
-    .pending       (pending),
-    .nxt_width     (nxt_width),
-    .nxt_height    (nxt_height),
-    .act_width     (act_width),
-    .act_height    (act_height),
-    .act_bits      (act_bits),
-    .act_mode      (act_mode),
-    .act_map       (act_map),
-    .act_black     (act_black),
-    .act_gain      (act_gain),
-    .irq_status    (irq_status_reg),
-    .irq_enable    (irq_enable_reg),
-    .err           (err_reg),
-    .err_first_code(err_first_code_reg),
-    .frame_count   (frame_count_reg),
-    .frames_done   (frames_done_reg)
+    .aclk           (aclk),
+    .aresetn        (aresetn),
+    .s_axil_awvalid (s_axil_awvalid),
+    .s_axil_awready (s_axil_awready),
+    .s_axil_wvalid  (s_axil_wvalid),
+    .s_axil_wready  (s_axil_wready),
+    .s_axil_bvalid  (s_axil_bvalid),
+    .s_axil_bready  (s_axil_bready),
+    .s_axil_bresp   (s_axil_bresp),
+    .s_axil_arvalid (s_axil_arvalid),
+    .s_axil_arready (s_axil_arready),
+    .s_axil_araddr  (s_axil_araddr),
+    .s_axil_rvalid  (s_axil_rvalid),
+    .s_axil_rready  (s_axil_rready),
+    .s_axil_rdata   (s_axil_rdata),
+    .s_axil_rresp   (s_axil_rresp),
+    .irq            (irq),
+    .wr_en          (wr_en),
+    .wr_addr        (wr_addr),
+    .wr_data        (wr_data),
+    .wr_strb        (wr_strb),
+    .cfg_enable     (cfg_enable),
+    .fe_sof_take    (fe_sof_take),
+    .fe_err         (fe_err),
+    .frame_done     (frame_done),
+    .pending        (pending),
+    .nxt_width      (nxt_width),
+    .nxt_height     (nxt_height),
+    .act_width      (act_width),
+    .act_height     (act_height),
+    .act_bits       (act_bits),
+    .act_mode       (act_mode),
+    .act_map        (act_map),
+    .act_black      (act_black),
+    .act_gain       (act_gain),
+    .irq_status     (irq_status_reg),
+    .irq_enable     (irq_enable_reg),
+    .err            (err_reg),
+    .err_first_code (err_first_code_reg),
+    .err_first_frame(err_first_frame_reg),
+    .frame_count    (frame_count_reg),
+    .frames_done    (frames_done_reg)
 );
