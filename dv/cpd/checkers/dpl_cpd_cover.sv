@@ -178,10 +178,12 @@ module dpl_cpd_cover (
       (low_write && reg_wr_addr == `DPL_CPD_REG_ERR) ? reg_wr_byte[`DPL_CPD_ERR_W:1] : '0;
 
   // Track the error bits as ERR holds them
+  // Take each code in the cycle of its beat, so that a clear acting in that cycle leaves it set,
+  // as ERR does.
   logic [`DPL_CPD_ERR_W-1:0] err_held;
   always_ff @(posedge aclk) begin
     if (!aresetn) err_held <= '0;
-    else err_held <= (err_held & ~err_clear) | fe_err;
+    else err_held <= (err_held & ~err_clear) | geom_err_next;
   end
 
   // A read samples its register in the cycle after its address transfer
