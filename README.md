@@ -635,6 +635,14 @@ hang in the specified range of operation.
   swapped `s_axil_rdata` bits were refuted after about 29 minutes, and a
   gate fault in the DMA, in a job without the reset cycle, ended undecided
   at the 3,600 s budget. An undecided run fails the check.
+- The register checkers of the mono block and the color-polarization
+  demosaic compare every read of `ERR`, `ERR_FIRST` and `IRQ_STATUS` with
+  the register and the codes of its sampling cycle, but no case reads one
+  of them in the cycle in which a code is reported, so a read path that
+  leaves out that cycle's code passes both suites. The mono checker takes
+  the `FRAME_DONE` event from the register unit's own done signal, and its
+  front-end checker does not tie each geometry code to the cycle of the
+  beat that records it, as the companion blocks' checkers do.
 - The coverage figures come from the top-level suite only; the unit
   testbenches are not merged in. Line coverage is 90.6 % before the
   exclusions of `dv/coverage/exclusions.txt`, most of which is the
