@@ -472,7 +472,7 @@ there are several), and each must be hit.
    * - ``c_status_read_at_leave``
      - 1
      - ``STATUS`` sampled in the cycle in which a frame leaves the pipeline
-       with a busy bit set
+       with a busy bit set that falls in the next cycle
      - ``s_axil_ar*``, ``u_reg.table_busy``, ``sts_frame_done``
    * - ``c_err_clear_at_geom_code``
      - 1
