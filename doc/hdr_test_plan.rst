@@ -359,7 +359,7 @@ three jobs and gives:
      - 74 of 74
      - every point
    * - cover points of the unit checkers
-     - 94 of 95, and the 1 listed as unreached
+     - 95 of 96, and the 1 listed as unreached
      - every point hit or listed
 
 Four exclusions leave out lines that no run can execute: the two constant
@@ -385,8 +385,10 @@ cover points of a generate loop into one.
 
 The units' own cover points stay in their checkers. After the report,
 ``dv/hdr/coverage/unit_points.py`` reads the same merged data and fails on
-every point of ``dv/hdr/checkers`` that no case hits, unless the point is
-listed with its reason in ``dv/hdr/coverage/unreached.txt``. A listed point
+every point of ``dv/hdr/checkers`` and of
+``dv/checkers/dpl_geom_check_checker.sv`` (bound to the geometry checker,
+which the color-polarization block shares) that no case hits, unless the
+point is listed with its reason in ``dv/hdr/coverage/unreached.txt``. A listed point
 that is hit fails too, so the list stays current. One point is listed: a
 frame end at the head of the output FIFO while frames with the output off
 behind an earlier frame end are still being released. The W1C writes to

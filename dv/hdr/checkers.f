@@ -1,6 +1,7 @@
 dv/hdr/checkers/dpl_hdr_cover.sv
 dv/hdr/checkers/dpl_hdr_axi_checker.sv
 dv/hdr/checkers/dpl_hdr_fe_checker.sv
+dv/checkers/dpl_geom_check_checker.sv
 dv/hdr/checkers/dpl_hdr_motion_checker.sv
 dv/hdr/checkers/dpl_hdr_norm_checker.sv
 dv/hdr/checkers/dpl_hdr_out_checker.sv

@@ -37,5 +37,6 @@ hdr-coverage: $(HDR_COV_HARNESS)
 	  --case-data $(HDR_COV_DIR)/data --case-logs $(HDR_COV_DIR)/logs \
 	  --tally 'c_frame_done=^dpl_hdr_tb: (\d+) frames done' || status=1; \
 	python3 dv/hdr/coverage/unit_points.py --data $(HDR_COV_DIR)/merged.dat \
+	  --checkers dv/hdr/checkers dv/checkers/dpl_geom_check_checker.sv \
 	  --unreached dv/hdr/coverage/unreached.txt || status=1; \
 	exit $$status

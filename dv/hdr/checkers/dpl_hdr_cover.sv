@@ -513,7 +513,7 @@ bind dpl_hdr_top dpl_hdr_cover u_hdr_cover (
     .fe_in_sof          (u_fe.u_fe_checker.in_sof),
     .fe_in_ready        (u_fe.u_fe_checker.in_ready),
     .fe_state_take      (u_fe.u_fe_checker.state_take),
-    .fe_line_pad        (u_fe.u_fe_checker.line_pad),
+    .fe_line_pad        (u_fe.u_geom.u_geom_checker.line_pad),
     .expo_counted       (u_fe.u_fe_checker.nxt_expo_counted),
     .expo_count         (u_fe.u_fe_checker.nxt_expo_count),
     .expo_count_acting  (u_fe.u_fe_checker.count),

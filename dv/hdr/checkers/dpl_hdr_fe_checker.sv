@@ -13,7 +13,6 @@ module dpl_hdr_fe_checker (
     input logic                         s_axis_video_tlast,
     input logic                         cfg_enable,
     input logic [     `DPL_HDR_X_W-1:0] nxt_width,
-    input logic [     `DPL_HDR_Y_W-1:0] nxt_height,
     input logic [                  2:0] nxt_expo_count,
     input logic                         nxt_expo_counted,
     input logic [                  1:0] nxt_expo_first,
@@ -28,7 +27,12 @@ module dpl_hdr_fe_checker (
     input logic                         frame_written,
     input logic                         wr_error,
     input logic                         fe_sof_take,
-    input logic [   `DPL_HDR_ERR_W-1:0] fe_err,
+    // Frame in flight, its geometry and a start of frame not yet admitted,
+    // as u_geom_checker follows them
+    input logic                         flight,
+    input logic [     `DPL_HDR_X_W-3:0] frame_beats,
+    input logic [     `DPL_HDR_Y_W-1:0] frame_rows,
+    input logic                         opening,
     input logic                         fe_tag_err,
     input logic                         fe_idle,
     input logic                         frame_start,
@@ -41,7 +45,6 @@ module dpl_hdr_fe_checker (
     input logic                         in_valid,
     input logic                         in_ready,
     input logic                         in_sof,
-    input logic                         in_eol,
     input logic [                  1:0] in_tag,
     input logic                         geom_valid,
     input logic                         geom_pad,
@@ -61,47 +64,6 @@ module dpl_hdr_fe_checker (
   localparam BLACK_W = `DPL_HDR_BLACK_W;
   localparam BEAT_W = `DPL_HDR_X_W - 2;
   localparam ROW_W = `DPL_HDR_Y_W;
-  localparam ERR_W = `DPL_HDR_ERR_W;
-  localparam SHORT_LINE = 0;
-  localparam LONG_LINE = 1;
-  localparam MISSING_EOL = 2;
-  localparam EARLY_SOF = 3;
-  localparam EXTRA_LINES = 4;
-  localparam NO_SOF = 5;
-
-  // Follow the frame from its start of frame to the barrier
-  logic              flight;
-  logic [BEAT_W-1:0] frame_beats;
-  logic [ ROW_W-1:0] frame_rows;
-
-  always_ff @(posedge aclk) begin
-    if (!aresetn) begin
-      flight      <= 1'b0;
-      frame_beats <= '0;
-      frame_rows  <= '0;
-    end else begin
-      if (fe_sof_take) begin
-        flight      <= 1'b1;
-        frame_beats <= nxt_width[`DPL_HDR_X_W-1:2];
-        frame_rows  <= nxt_height;
-      end else if (frame_written) begin
-        flight <= 1'b0;
-      end
-    end
-  end
-
-  // Note a handled start of frame until its beat is admitted
-  logic opening;
-
-  always_ff @(posedge aclk) begin
-    if (!aresetn) begin
-      opening <= 1'b0;
-    end else if (fe_sof_take) begin
-      opening <= 1'b1;
-    end else if (state_take) begin
-      opening <= 1'b0;
-    end
-  end
 
   // Follow the output position
   logic [BEAT_W-1:0] out_col;
@@ -372,153 +334,6 @@ module dpl_hdr_fe_checker (
   assert property (fe_tag_err == $past(fe_sof_take && tag_bad))
   else $error("%m: bad tag not reported in the cycle after its start of frame");
 
-  // Follow the geometry table from the head of the slice and the beats
-  // admitted
-  logic [BEAT_W-1:0] admit_col;
-  logic [ ROW_W-1:0] admit_row;
-  logic              frame_open;
-  logic              line_pad;
-  logic              excess;
-  logic              after_frame;
-  logic              extra_seen;
-  logic              nosof_seen;
-  logic [ ROW_W-1:0] nosof_lines;
-  logic              sof_waited;
-
-  wire               eol_taken = in_valid && in_ready && in_eol;
-  wire               real_admit = state_take && in_valid && in_ready && (cfg_enable || opening);
-  wire               line_end = admit_col == frame_beats - 1'b1;
-  wire               frame_end = line_end && admit_row == frame_rows - 1'b1;
-  wire               drop = cfg_enable && after_frame && in_valid && in_ready && !in_sof;
-
-  // Count the beats admitted to the frame, real or padded
-  always_ff @(posedge aclk) begin
-    if (!aresetn) begin
-      admit_col  <= '0;
-      admit_row  <= '0;
-      frame_open <= 1'b0;
-    end else begin
-      if (fe_sof_take) begin
-        admit_col  <= '0;
-        admit_row  <= '0;
-        frame_open <= 1'b1;
-      end else if (state_take) begin
-        admit_col <= line_end ? '0 : admit_col + 1'b1;
-        if (line_end) admit_row <= admit_row + 1'b1;
-        if (frame_end) frame_open <= 1'b0;
-      end
-      if (!cfg_enable) frame_open <= 1'b0;
-    end
-  end
-
-  // Note a short line's pad and a line's excess past its W/4-th beat
-  always_ff @(posedge aclk) begin
-    if (!aresetn) begin
-      line_pad <= 1'b0;
-      excess   <= 1'b0;
-    end else begin
-      if (real_admit && in_eol && !line_end) line_pad <= 1'b1;
-      else if (state_take && line_end) line_pad <= 1'b0;
-      if (real_admit && !in_eol && line_end) excess <= 1'b1;
-      else if (eol_taken || (in_valid && in_sof)) excess <= 1'b0;
-      if (!cfg_enable || fe_sof_take) begin
-        line_pad <= 1'b0;
-        excess   <= 1'b0;
-      end
-    end
-  end
-
-  // Beats dropped after a frame that ended with its H-th line
-  always_ff @(posedge aclk) begin
-    if (!aresetn) begin
-      after_frame <= 1'b0;
-      extra_seen  <= 1'b0;
-      nosof_seen  <= 1'b0;
-      nosof_lines <= '0;
-    end else begin
-      if (cfg_enable && ((real_admit && in_eol && frame_end) || (state_take && line_pad && frame_end) ||
-                         (excess && !frame_open && eol_taken)))
-        after_frame <= 1'b1;
-      if (drop) extra_seen <= 1'b1;
-      if (drop && in_eol && !nosof_seen) begin
-        nosof_lines <= nosof_lines + 1'b1;
-        if (nosof_lines == frame_rows - 1'b1) nosof_seen <= 1'b1;
-      end
-      if (!cfg_enable) after_frame <= 1'b0;
-      if (fe_sof_take) begin
-        after_frame <= 1'b0;
-        extra_seen  <= 1'b0;
-        nosof_seen  <= 1'b0;
-        nosof_lines <= '0;
-      end
-    end
-  end
-
-  // Take a start of frame as first seen in its first cycle at the head of
-  // the slice, or in the first cycle after a short line's pad, during which
-  // the front end reads no input
-  always_ff @(posedge aclk) begin
-    if (!aresetn) sof_waited <= 1'b0;
-    else sof_waited <= in_valid && in_sof && !in_ready && !line_pad;
-  end
-
-  wire sof_first = cfg_enable && in_valid && in_sof && !sof_waited;
-
-  // Input that records each geometry code, as the table gives it
-  wire short_line = cfg_enable && real_admit && in_eol && !line_end;
-  wire long_line = cfg_enable && excess && eol_taken;
-  wire missing_eol = sof_first && excess;
-  wire early_sof = sof_first && flight && frame_open && !line_pad;
-  wire extra_lines = drop && !extra_seen;
-  wire no_sof = drop && in_eol && !nosof_seen && nosof_lines == frame_rows - 1'b1;
-  wire [1:0] sof_codes = fe_err[EARLY_SOF:MISSING_EOL];
-
-  // Report each geometry code in the cycle after the front end sees the beat
-  // that records it
-  a_err_short_line :
-  assert property (fe_err[SHORT_LINE] |-> $past(short_line))
-  else $error("%m: short line not reported after its end of line");
-
-  a_err_long_line :
-  assert property (fe_err[LONG_LINE] |-> $past(long_line))
-  else $error("%m: long line not reported after the end of its excess");
-
-  a_err_missing_eol :
-  assert property (fe_err[MISSING_EOL] |-> $past(missing_eol))
-  else $error("%m: missing end of line not reported after the start of frame that ends the excess");
-
-  a_err_early_sof :
-  assert property (fe_err[EARLY_SOF] |-> $past(early_sof))
-  else $error("%m: early start of frame not reported after its first cycle inside the frame");
-
-  // Code 3 needs the excess of a line and code 4 an open frame, so the
-  // excess of a last line records code 3 alone
-  a_err_sof_codes :
-  assert property (sof_codes != '0 |-> sof_codes == $past({frame_open, excess}))
-  else $error("%m: codes 3 and 4 not as the excess and the open frame give them");
-
-  a_err_extra_lines :
-  assert property (fe_err[EXTRA_LINES] |-> $past(extra_lines))
-  else $error("%m: extra lines not reported after the first beat dropped after a frame");
-
-  a_err_no_sof :
-  assert property (fe_err[NO_SOF] |-> $past(no_sof))
-  else $error("%m: missing start of frame not reported after the H-th dropped line");
-
-  // Error codes are single-cycle pulses, recorded only while enabled
-  a_err_enabled :
-  assert property (fe_err != '0 |-> $past(cfg_enable))
-  else $error("%m: error recorded while disabled");
-
-  for (genvar bit_index = 0; bit_index < ERR_W; bit_index++) begin : g_err
-    a_err_pulse :
-    assert property (fe_err[bit_index] |=> !fe_err[bit_index])
-    else $error("%m: error code %0d held", bit_index + 1);
-
-    cover_err :
-    cover property (fe_err[bit_index]);
-  end
-
   // Exposure tags and restart causes
   for (genvar index = 0; index < `DPL_HDR_EXPOS; index++) begin : g_index
     cover_tagged :
@@ -569,12 +384,6 @@ module dpl_hdr_fe_checker (
   cover_disable_pad :
   cover property (geom_valid && geom_pad && !cfg_enable);
 
-  cover_early_sof_pad :
-  cover property (fe_err[EARLY_SOF] ##1 geom_valid && geom_pad);
-
-  cover_missing_eol_written :
-  cover property (sof_first && excess && !flight);
-
   cover_clipped :
   cover property (m_valid && !m_pad && m_cells[`DPL_HDR_CELL_CLIP]);
 
@@ -590,7 +399,6 @@ bind dpl_hdr_fe dpl_hdr_fe_checker u_fe_checker (
     .s_axis_video_tlast (s_axis_video_tlast),
     .cfg_enable         (cfg_enable),
     .nxt_width          (nxt_width),
-    .nxt_height         (nxt_height),
     .nxt_expo_count     (nxt_expo_count),
     .nxt_expo_counted   (nxt_expo_counted),
     .nxt_expo_first     (nxt_expo_first),
@@ -605,7 +413,10 @@ bind dpl_hdr_fe dpl_hdr_fe_checker u_fe_checker (
     .frame_written      (frame_written),
     .wr_error           (wr_error),
     .fe_sof_take        (fe_sof_take),
-    .fe_err             (fe_err),
+    .flight             (u_geom.u_geom_checker.flight),
+    .frame_beats        (u_geom.u_geom_checker.frame_beats),
+    .frame_rows         (u_geom.u_geom_checker.frame_rows),
+    .opening            (u_geom.u_geom_checker.opening),
     .fe_tag_err         (fe_tag_err),
     .fe_idle            (fe_idle),
     .frame_start        (frame_start),
@@ -618,7 +429,6 @@ bind dpl_hdr_fe dpl_hdr_fe_checker u_fe_checker (
     .in_valid           (in_valid),
     .in_ready           (in_ready),
     .in_sof             (in_sof),
-    .in_eol             (in_eol),
     .in_tag             (in_tag),
     .geom_valid         (geom_valid),
     .geom_pad           (geom_pad),

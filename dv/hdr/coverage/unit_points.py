@@ -9,7 +9,7 @@ import sys
 DATA_LINE = re.compile(r"^C '(.*)' (\d+)$")
 
 
-def read_points(path, folder, skip):
+def read_points(path, sources, skip):
     # Sum each checker's points over its instances, keyed by module and label
     points = {}
     with open(path, encoding="utf-8", errors="replace") as data:
@@ -20,7 +20,7 @@ def read_points(path, folder, skip):
             fields = dict(item.partition("\x02")[::2] for item in match.group(1).split("\x01") if item)
             source = os.path.normpath(fields.get("f", ""))
             page = fields.get("page", "")
-            if os.path.dirname(source) != folder or not page.startswith("v_user/"):
+            if not (os.path.dirname(source) in sources or source in sources) or not page.startswith("v_user/"):
                 continue
             module = os.path.basename(source)[: -len(".sv")]
             if module == skip:
@@ -50,20 +50,22 @@ def read_unreached(path):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--data", required=True)
-    parser.add_argument("--checkers", default="dv/hdr/checkers")
+    parser.add_argument("--checkers", nargs="+", default=["dv/hdr/checkers"],
+                        help="checker folders, or single checker files, whose points are read")
     parser.add_argument("--cover-module", default="dpl_hdr_cover")
     parser.add_argument("--unreached", required=True)
     args = parser.parse_args()
 
     print(f"unit points: reading {args.data}", flush=True)
-    points = read_points(args.data, os.path.normpath(args.checkers), args.cover_module)
+    sources = {os.path.normpath(source) for source in args.checkers}
+    points = read_points(args.data, sources, args.cover_module)
     unreached, problems = read_unreached(args.unreached)
     failed = len(problems)
     for problem in problems:
         print(f"FAIL  {problem}", flush=True)
     if not points:
         failed += 1
-        print(f"FAIL  no cover point of {args.checkers} in {args.data}", flush=True)
+        print(f"FAIL  no cover point of {' '.join(args.checkers)} in {args.data}", flush=True)
 
     # Report each point, and each listed point that is hit or no longer exists
     for key, count in sorted(points.items()):

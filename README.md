@@ -489,7 +489,7 @@ build/hdr/obj/Vdpl_hdr_tb --scene moving --w 5328 --h 64 --expo-count 3 --tagged
 | pixels clipped in every exposure, frames off the full-scale code | 0 | 0 of 144 frames | `make hdr-quality` |
 | moving scenes, pixels more than one exposure cycle behind, blocks split by the decision | 0 | 0 and 0 in both grid phases tried | `make hdr-quality` |
 | RTL line and branch coverage | ≥ 90 % | 100 % of 522 line and 434 branch points, after 4 listed exclusions | `make hdr-coverage` |
-| test plan cover points | all hit | 74 of 74, and 94 of the unit checkers' 95 (1 listed as unreached) | `make hdr-coverage` |
+| test plan cover points | all hit | 74 of 74, and 95 of the unit checkers' 96 (1 listed as unreached) | `make hdr-coverage` |
 | mutants killed or waived | 30 of 30, at most 2 waived | 27 killed, 3 proved equivalent, none waived | `make hdr-mutants` |
 
 `make formal-hdr` proves without a bound, by k-induction or PDR, the
