@@ -328,7 +328,7 @@ build/cpd/obj/Vdpl_cpd_tb --scene malus --w 5328 --h 64 --bits 12 --mode bilinea
 | input accepted from the first output beat, bilinear, output ready on a random 60 % | ≥ 59 % | 60.06 % (`perf_bilinear_ready60`) | `make cpd-test` |
 | latency, output always ready | ≤ 3 line periods + 128 cycles | 3 line periods + 17 (bilinear) and + 20 (superpixel) at W = 5,328 with lines back to back, also with 300 and 400 cycles of horizontal blanking (`perf_*_ready`, `latency_*_hblank`) | `make cpd-test` |
 | model against the NumPy and SciPy recomputation | exact | exact on 200 small frames | `make cpd-test` |
-| RTL line and branch coverage | ≥ 90 % | 100 % of 315 line points and 98.8 % of 258 branch points (the three missed are in the shared geometry checker), no exclusions | `make cpd-coverage` |
+| RTL line and branch coverage | ≥ 90 % | 100 % of 315 line points and 98.8 % of 258 branch points (the three missed are in the shared geometry checker), after 2 listed exclusions of that module's SOF_SPLIT logic | `make cpd-coverage` |
 | test plan cover points | all hit | 46 of 46 | `make cpd-coverage` |
 | mutants killed or waived | 30 of 30, at most 2 waived | 24 killed, 5 proved equivalent, 1 waived (row 20) | `make cpd-mutants` |
 
