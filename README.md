@@ -109,8 +109,10 @@ names with their versions and commands.
 
 `.ci/run` installs the Python packages and runs
 `make lint test elab coverage formal mutants` with as many jobs as the
-machine has cores. On a clean clone with an empty HOME it took 22 minutes
-on 8 cores and 37 minutes on 2 (the same run under `taskset -c 0,1`). The
+machine has cores. On a clean clone with an empty HOME it took 51 minutes
+on 8 cores. The 2-core time was last measured on an earlier tree, whose
+`make test` takes the same time: 37 minutes under `taskset -c 0,1`, when
+the same machine ran the whole job in 22 minutes on 8 cores. The
 release steps (`make synth`, `pnr`, `gl-test`, `gl-reset` and `equiv`) run
 outside it.
 `tools/README.rst` names the tools that run each step.
